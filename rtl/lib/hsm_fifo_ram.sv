@@ -1,0 +1,110 @@
+// ============================================================================
+// hsm_fifo_ram.sv : show-ahead FIFO in RAM with a two-entry head stage
+// ============================================================================
+
+// Entries pass through the RAM and are prefetched into a two-entry stage,
+// so the next head is shown on the cycle after a pop. Capacity is DEPTH
+// plus the stage.
+module hsm_fifo_ram #(
+    parameter int WIDTH   = 64,
+    parameter int DEPTH   = 256,
+    parameter int COUNT_W = $clog2(DEPTH + 3)
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               in_valid,
+    output logic               in_ready,
+    input  logic [  WIDTH-1:0] in_data,
+    output logic               out_valid,
+    input  logic               out_ready,
+    output logic [  WIDTH-1:0] out_data,
+    output logic [COUNT_W-1:0] count
+);
+
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int RAM_COUNT_W = $clog2(DEPTH + 1);
+
+  logic [      PTR_W-1:0] write_ptr;
+  logic [      PTR_W-1:0] read_ptr;
+  logic [RAM_COUNT_W-1:0] ram_count;
+  logic                   read_pending;
+  logic [      WIDTH-1:0] ram_rdata;
+  logic [      WIDTH-1:0] stage           [2];
+  logic [            1:0] stage_count;
+  logic                   push;
+  logic                   pop;
+  logic                   ram_read;
+  logic [            1:0] stage_after_pop;
+
+  assign in_ready = ram_count < RAM_COUNT_W'(DEPTH);
+  assign push = in_valid && in_ready;
+  assign out_valid = stage_count != 2'd0;
+  assign out_data = stage[0];
+  assign pop = out_valid && out_ready;
+  assign stage_after_pop = stage_count - {1'b0, pop};
+
+  // Prefetch while the stage, counting the read in flight, has room
+  assign ram_read = (ram_count != '0) && ((stage_after_pop + {1'b0, read_pending}) <= 2'd1);
+
+  assign count = COUNT_W'(ram_count) + COUNT_W'(stage_count) + COUNT_W'(read_pending);
+
+  hsm_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_ram (
+      .clk  (clk),
+      .re   (ram_read),
+      .raddr(read_ptr),
+      .rdata(ram_rdata),
+      .we   (push),
+      .waddr(write_ptr),
+      .wdata(in_data)
+  );
+
+  // RAM pointers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr    <= '0;
+      read_ptr     <= '0;
+      ram_count    <= '0;
+      read_pending <= 1'b0;
+    end else begin
+      if (push) begin
+        write_ptr <= write_ptr + 1'b1;
+      end
+      if (ram_read) begin
+        read_ptr <= read_ptr + 1'b1;
+      end
+      if (push != ram_read) begin
+        ram_count <= push ? ram_count + 1'b1 : ram_count - 1'b1;
+      end
+      if (read_pending != ram_read) begin
+        read_pending <= ram_read;
+      end
+    end
+  end
+
+  // Head stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_count <= 2'd0;
+    end else if (pop || read_pending) begin
+      stage_count <= stage_after_pop + {1'b0, read_pending};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop && (stage_count == 2'd2)) begin
+      stage[0] <= stage[1];
+    end else if (read_pending && (stage_after_pop == 2'd0)) begin
+      stage[0] <= ram_rdata;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_pending && (stage_after_pop == 2'd1)) begin
+      stage[1] <= ram_rdata;
+    end
+  end
+
+endmodule

@@ -1,0 +1,27 @@
+// ============================================================================
+// hsm_ram_sp_chk.sv : access count of a single-port RAM
+// ============================================================================
+
+module hsm_ram_sp_chk #(
+    parameter int SLICES = 1
+) (
+    input logic              clk,
+    input logic              ce,
+    input logic [SLICES-1:0] we
+);
+
+  string path;
+
+  initial path = $sformatf("%m");
+
+  always @(posedge clk) begin
+    if (ce === 1'b1) begin
+      hsm_ram_stats_pkg::note(path, we != '0);
+    end
+  end
+
+  a_no_x_enable :
+  assert property (@(posedge clk) (ce === 1'b1) |-> !$isunknown(we))
+  else $error("RAM write enable unknown during an access");
+
+endmodule

@@ -1,0 +1,448 @@
+// ============================================================================
+// hsm_pkg.sv : message layouts, codes and sizes
+// ============================================================================
+
+package hsm_pkg;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int NUM_PORTS = 16;
+  localparam int PORT_W = 4;
+  localparam int SESSIONS_PER_PORT = 256;
+  localparam int LOCAL_SESSION_W = 8;
+  localparam int NUM_SESSIONS = 4096;
+  localparam int SESSION_W = 12;
+  localparam int FIRM_W = 12;
+  localparam int MAX_LANES = 4;
+  localparam int LANE_W = 2;
+  localparam int NUM_INSTRUMENTS = 1024;
+  localparam int INSTR_W = 10;
+  localparam int MAX_LANE_INSTR = 256;
+  localparam int LOCAL_INSTR_W = 8;
+  localparam int MAX_LANE_SLOTS = 32768;
+  localparam int SLOT_W = 15;
+  localparam int GEN_W = 8;
+  localparam int NUM_LEVELS = 256;
+  localparam int LEVEL_W = 8;
+  localparam int QTY_W = 16;
+  localparam int TOTAL_W = 32;
+  localparam int PRICE_W = 32;
+  localparam int TS_W = 64;
+  localparam int SEQ_W = 64;
+  localparam int HOLD_W = 13;
+  localparam int CLIENT_ID_W = 48;
+  localparam int MSG_W = 256;
+  localparam int BEAT_W = 256;
+  localparam int REASON_W = 5;
+  localparam int ORDER_ID_FIELD_W = 32;
+  localparam int PORT_FIFO_DEPTH = 256;
+  localparam int ORDER_FIFO_DEPTH = 256;
+  localparam int AXI_ADDR_W = 48;
+  localparam int AXI_ID_W = 4;
+  localparam int AXI_DATA_W = 256;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+
+  // Full size and the reduced layout build
+  localparam int FULL_LANES = 4;
+  localparam int FULL_LANE_INSTR = 256;
+  localparam int FULL_LANE_SLOTS = 32768;
+  localparam int PNR_LANES = 1;
+  localparam int PNR_LANE_INSTR = 64;
+  localparam int PNR_LANE_SLOTS = 4096;
+
+  // Timestamps more than this far ahead of the time of day are refused
+  localparam int FUTURE_LIMIT_LOG2 = 30;
+
+  // ==========================================================================
+  // Message types
+  // ==========================================================================
+
+  typedef enum logic [3:0] {
+    MSG_ADD         = 4'd1,
+    MSG_CANCEL      = 4'd2,
+    MSG_REPLACE     = 4'd3,
+    MSG_MASS_CANCEL = 4'd4,
+    MSG_HEARTBEAT   = 4'd5,
+    MSG_CONTROL     = 4'd6
+  } msg_type_e;
+
+  typedef enum logic [1:0] {
+    TIF_REST = 2'd0,
+    TIF_IOC  = 2'd1,
+    TIF_FOK  = 2'd2
+  } tif_e;
+
+  typedef enum logic [1:0] {
+    STP_NONE      = 2'd0,
+    STP_AGGRESSOR = 2'd1,
+    STP_RESTING   = 2'd2,
+    STP_BOTH      = 2'd3
+  } stp_e;
+
+  typedef enum logic [1:0] {
+    CTL_SET_PHASE     = 2'd0,
+    CTL_SET_REFERENCE = 2'd1,
+    CTL_KILL_SESSION  = 2'd2
+  } ctl_action_e;
+
+  typedef enum logic [1:0] {
+    PHASE_CLOSED  = 2'd0,
+    PHASE_PREOPEN = 2'd1,
+    PHASE_OPEN    = 2'd2,
+    PHASE_HALTED  = 2'd3
+  } phase_e;
+
+  localparam logic SIDE_BUY = 1'b0;
+  localparam logic SIDE_SELL = 1'b1;
+
+  localparam logic SCOPE_SESSION = 1'b0;
+  localparam logic SCOPE_FIRM = 1'b1;
+
+  // ==========================================================================
+  // Ingress message, one 256-bit beat
+  // ==========================================================================
+
+  // The layout is the same for every type; a field a type does not use is
+  // ignored. verdict and late are written by the engine for the journal.
+  // The mass-cancel and kill target sits in order_id[11:0].
+  typedef struct packed {
+    logic [CLIENT_ID_W-1:0]      client_id;   // [255:208]
+    logic [ORDER_ID_FIELD_W-1:0] order_id;    // [207:176]
+    logic [QTY_W-1:0]            quantity;    // [175:160]
+    logic [PRICE_W-1:0]          price;       // [159:128]
+    logic [TS_W-1:0]             timestamp;   // [127:64]
+    logic [QTY_W-1:0]            display;     // [63:48]
+    logic [3:0]                  reserved;    // [47:44]
+    logic [1:0]                  phase;       // [43:42]
+    logic [1:0]                  action;      // [41:40]
+    logic                        scope;       // [39]
+    logic [1:0]                  stp;         // [38:37]
+    logic                        post_only;   // [36]
+    logic [1:0]                  tif;         // [35:34]
+    logic                        market;      // [33]
+    logic                        side;        // [32]
+    logic [INSTR_W-1:0]          instrument;  // [31:22]
+    logic                        late;        // [21]
+    logic [REASON_W-1:0]         verdict;     // [20:16]
+    logic [SESSION_W-1:0]        session;     // [15:4]
+    logic [3:0]                  msg_type;    // [3:0]
+  } msg_t;
+
+  localparam int TARGET_LSB = 176;
+
+  function automatic logic [SESSION_W-1:0] msg_target(msg_t msg);
+    return msg.order_id[SESSION_W-1:0];
+  endfunction
+
+  // ==========================================================================
+  // Order ID
+  // ==========================================================================
+
+  // IOC and FOK orders get a transient ID, which names no slot and never
+  // matches a cancel or replace.
+  typedef struct packed {
+    logic              transient;
+    logic [LANE_W-1:0] lane;
+    logic [SLOT_W-1:0] slot;
+    logic [GEN_W-1:0]  gen;
+  } order_id_t;
+
+  localparam int ORDER_ID_W = $bits(order_id_t);
+
+  // ==========================================================================
+  // Reject and cancel reasons
+  // ==========================================================================
+
+  typedef enum logic [REASON_W-1:0] {
+    RSN_NONE                 = 5'd0,
+    RSN_UNKNOWN_TYPE         = 5'd1,
+    RSN_WRONG_PORT           = 5'd2,
+    RSN_SESSION_UNCONFIGURED = 5'd3,
+    RSN_SESSION_DISABLED     = 5'd4,
+    RSN_SESSION_KILLED       = 5'd5,
+    RSN_NO_PRIVILEGE         = 5'd6,
+    RSN_BAD_FIELD            = 5'd7,
+    RSN_THROTTLED            = 5'd8,
+    RSN_TS_BEHIND            = 5'd9,
+    RSN_TS_AHEAD             = 5'd10,
+    RSN_QTY_LIMIT            = 5'd11,
+    RSN_UNKNOWN_INSTRUMENT   = 5'd12,
+    RSN_OUT_OF_BAND          = 5'd13,
+    RSN_PHASE                = 5'd14,
+    RSN_LANE_DISABLED        = 5'd15,
+    RSN_INSTRUMENT_MISMATCH  = 5'd16,
+    RSN_UNKNOWN_ORDER        = 5'd17,
+    RSN_NOT_OWNER            = 5'd18,
+    RSN_NO_FREE_SLOT         = 5'd19,
+    RSN_POST_ONLY            = 5'd20
+  } reason_e;
+
+  typedef enum logic [REASON_W-1:0] {
+    CXL_REQUESTED     = 5'd1,
+    CXL_IOC           = 5'd2,
+    CXL_FOK           = 5'd3,
+    CXL_STP_AGGRESSOR = 5'd4,
+    CXL_STP_RESTING   = 5'd5,
+    CXL_MASS          = 5'd6,
+    CXL_KILL          = 5'd7
+  } cancel_reason_e;
+
+  // ==========================================================================
+  // Session and instrument tables
+  // ==========================================================================
+
+  // Enable, killed and configured bits of every session are flops in the
+  // ingress unit; the rest of the entry is a RAM word.
+  typedef struct packed {
+    logic [TS_W-1:0]   refill_ts;     // [127:64] token state
+    logic [QTY_W-1:0]  tokens;        // [63:48]  token state
+    logic [QTY_W-1:0]  burst;         // [47:32]
+    logic [QTY_W-1:0]  refill_ns;     // [31:16]  ns per token, 0 = no throttle
+    logic [1:0]        reserved;      // [15:14]
+    logic              priv_firm;     // [13]
+    logic              priv_control;  // [12]
+    logic [FIRM_W-1:0] firm;          // [11:0]
+  } session_entry_t;
+
+  localparam int SESSION_ENTRY_W = $bits(session_entry_t);
+
+  typedef struct packed {
+    logic configured;
+    logic enabled;
+    logic killed;
+  } session_flags_t;
+
+  typedef struct packed {
+    logic [1:0]               phase;
+    logic [PRICE_W-1:0]       ref_price;
+    logic [PRICE_W-1:0]       base;
+    logic [LOCAL_INSTR_W-1:0] local_index;
+    logic [LANE_W-1:0]        lane;
+  } instr_entry_t;
+
+  localparam int INSTR_ENTRY_W = $bits(instr_entry_t);
+
+  // ==========================================================================
+  // Port FIFO entry and sequenced message
+  // ==========================================================================
+
+  // key_ts is the ordering timestamp: the message's own timestamp, or the
+  // port watermark where that timestamp is invalid or for an injected kill.
+  typedef struct packed {
+    logic [TS_W-1:0]   key_ts;
+    logic              injected;
+    logic              priv_firm;
+    logic [FIRM_W-1:0] firm;
+    msg_t              msg;
+  } port_entry_t;
+
+  localparam int PORT_ENTRY_W = $bits(port_entry_t);
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]  seq;
+    logic [PORT_W-1:0] port;
+    logic              injected;
+    logic              priv_firm;
+    logic [FIRM_W-1:0] firm;
+    msg_t              msg;
+  } seq_msg_t;
+
+  localparam int SEQ_MSG_W = $bits(seq_msg_t);
+
+  // ==========================================================================
+  // Lane command
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    CMD_ADD         = 3'd0,
+    CMD_CANCEL      = 3'd1,
+    CMD_REPLACE     = 3'd2,
+    CMD_MASS_CANCEL = 3'd3,
+    CMD_UNCROSS     = 3'd4,
+    CMD_END         = 3'd5
+  } cmd_op_e;
+
+  // last closes the message on this lane (its end mark). match is set when
+  // the instrument trades continuously (OPEN).
+  typedef struct packed {
+    logic [2:0]               op;
+    logic                     last;
+    logic                     match;
+    logic [LOCAL_INSTR_W-1:0] local_instr;
+    logic [INSTR_W-1:0]       instrument;
+    logic [PRICE_W-1:0]       base;
+    logic [PRICE_W-1:0]       ref_price;
+    logic                     side;
+    logic                     market;
+    logic [1:0]               tif;
+    logic                     post_only;
+    logic [1:0]               stp;
+    logic [LEVEL_W-1:0]       level;
+    logic [QTY_W-1:0]         quantity;
+    logic [QTY_W-1:0]         display;
+    logic [SESSION_W-1:0]     session;
+    logic [FIRM_W-1:0]        firm;
+    logic                     priv_firm;
+    order_id_t                order_id;
+    logic [CLIENT_ID_W-1:0]   client_id;
+    logic                     mass_scope;
+    logic [SESSION_W-1:0]     mass_target;
+    logic                     kill;
+  } lane_cmd_t;
+
+  localparam int LANE_CMD_W = $bits(lane_cmd_t);
+
+  // ==========================================================================
+  // Lane and direct-path event
+  // ==========================================================================
+
+  typedef enum logic [3:0] {
+    EVT_NONE        = 4'd0,
+    EVT_ACK         = 4'd1,
+    EVT_REJECT      = 4'd2,
+    EVT_FILL        = 4'd3,
+    EVT_CANCELLED   = 4'd4,
+    EVT_REPLACED    = 4'd5,
+    EVT_LEVEL       = 4'd6,
+    EVT_AUCTION     = 4'd7,
+    EVT_CONTROL_ACK = 4'd8,
+    EVT_MASS_ACK    = 4'd9,
+    EVT_PHASE       = 4'd10,
+    EVT_REFERENCE   = 4'd11
+  } evt_kind_e;
+
+  // One event per output unit of work; last closes the message on its
+  // source. A fill carries the aggressor in the main fields and the resting
+  // order in the contra fields.
+  typedef struct packed {
+    logic [3:0]             kind;
+    logic                   last;
+    logic [REASON_W-1:0]    reason;
+    logic                   side;
+    logic [1:0]             phase;
+    logic [INSTR_W-1:0]     instrument;
+    logic [SESSION_W-1:0]   session;
+    order_id_t              order_id;
+    logic [TOTAL_W-1:0]     quantity;
+    logic [QTY_W-1:0]       leaves;
+    logic [PRICE_W-1:0]     price;
+    logic [CLIENT_ID_W-1:0] client_id;
+    logic [SESSION_W-1:0]   contra_session;
+    order_id_t              contra_order_id;
+    logic [QTY_W-1:0]       contra_leaves;
+  } event_t;
+
+  localparam int EVENT_W = $bits(event_t);
+
+  // ==========================================================================
+  // Merger order FIFO entry
+  // ==========================================================================
+
+  // Sources drain in this order: direct path, then lanes ascending.
+  typedef struct packed {
+    logic [SEQ_W-1:0]     seq;
+    logic                 late;
+    logic                 direct;
+    logic [MAX_LANES-1:0] lanes;
+  } order_entry_t;
+
+  localparam int ORDER_ENTRY_W = $bits(order_entry_t);
+
+  // ==========================================================================
+  // Execution report beat
+  // ==========================================================================
+
+  typedef enum logic [3:0] {
+    RPT_ACK         = 4'd1,
+    RPT_REJECT      = 4'd2,
+    RPT_FILL        = 4'd3,
+    RPT_CANCELLED   = 4'd4,
+    RPT_REPLACED    = 4'd5,
+    RPT_CONTROL_ACK = 4'd6,
+    RPT_MASS_ACK    = 4'd7
+  } rpt_type_e;
+
+  typedef struct packed {
+    logic [3:0]             reserved;
+    logic [CLIENT_ID_W-1:0] client_id;
+  } rpt_client_tail_t;
+
+  typedef struct packed {
+    logic [3:0]         reserved;
+    logic [QTY_W-1:0]   leaves;
+    logic [PRICE_W-1:0] price;
+  } rpt_fill_tail_t;
+
+  // A fill carries price and leaves where other reports carry the client
+  // order ID.
+  typedef union packed {
+    rpt_client_tail_t client;
+    rpt_fill_tail_t   fill;
+  } rpt_tail_t;
+
+  typedef struct packed {
+    rpt_tail_t            tail;         // [255:204]
+    logic [QTY_W-1:0]     quantity;     // [203:188]
+    order_id_t            order_id;     // [187:162]
+    logic [INSTR_W-1:0]   instrument;   // [161:152]
+    logic [SESSION_W-1:0] session;      // [151:140]
+    logic                 aggressor;    // [139]
+    logic                 side;         // [138]
+    logic                 late;         // [137]
+    logic [REASON_W-1:0]  reason;       // [136:132]
+    logic [3:0]           rpt_type;     // [131:128]
+    logic [SEQ_W-1:0]     global_seq;   // [127:64]
+    logic [SEQ_W-1:0]     channel_seq;  // [63:0]
+  } exec_report_t;
+
+  // ==========================================================================
+  // Market-data beat
+  // ==========================================================================
+
+  typedef enum logic [3:0] {
+    MD_LEVEL     = 4'd1,
+    MD_TRADE     = 4'd2,
+    MD_PHASE     = 4'd3,
+    MD_AUCTION   = 4'd4,
+    MD_REFERENCE = 4'd5
+  } md_type_e;
+
+  typedef struct packed {
+    logic [45:0]        reserved;     // [255:210]
+    logic [1:0]         phase;        // [209:208]
+    logic [TOTAL_W-1:0] quantity;     // [207:176]
+    logic [PRICE_W-1:0] price;        // [175:144]
+    logic [INSTR_W-1:0] instrument;   // [143:134]
+    logic               side;         // [133]
+    logic               late;         // [132]
+    logic [3:0]         md_type;      // [131:128]
+    logic [SEQ_W-1:0]   global_seq;   // [127:64]
+    logic [SEQ_W-1:0]   channel_seq;  // [63:0]
+  } md_update_t;
+
+  // ==========================================================================
+  // Journal
+  // ==========================================================================
+
+  localparam int JRN_PAGE_BYTES = 4096;
+  localparam int JRN_RECORD_BYTES = 32;
+  localparam int JRN_PAGE_RECORDS = 128;
+  localparam int JRN_BURST_BEATS = 16;
+  localparam int JRN_MAX_BURSTS = 8;
+  localparam int JRN_BUFFER_BEATS = 128;
+  localparam int JRN_PAGES_LOG2_W = 5;
+
+  // ==========================================================================
+  // AXI4 response codes
+  // ==========================================================================
+
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+endpackage
