@@ -1,0 +1,760 @@
+===========================================
+Hongshui-ME Matching Engine: Interface
+===========================================
+
+.. sectnum::
+
+.. contents::
+   :local:
+   :depth: 1
+
+Overview
+========
+
+Hongshui-ME merges 16 timestamped order-entry ports into one global
+sequence, journals that sequence to a ring in DRAM, matches up to 1,024
+instruments on up to four lanes in price-time priority, and publishes
+execution reports and market data. Everything after the sequencer is a
+function of the sequenced stream, the tables and the register settings, so
+the report, market-data and journal streams are bit-identical on every
+replay of the same stream.
+
+The engine runs on one clock (``clk``, 600 MHz) with one synchronous,
+active-low reset (``rst_n``). The size is set by three parameters of
+``hsm_top``.
+
+.. table:: Size parameters
+
+   ==================== ========= ============== ==================================
+   Parameter            Full size Reduced size   Meaning
+   ==================== ========= ============== ==================================
+   ``NUM_LANES``        4         1              Matching lanes
+   ``LANE_INSTRUMENTS`` 256       64             Instruments per lane
+   ``LANE_SLOTS``       32,768    4,096          Resting-order slots per lane
+   ==================== ========= ============== ==================================
+
+The following sizes are fixed: 16 ports, 256 sessions per port (4,096 in
+all), 4,096 firms, 1,024 instrument table entries, 256 price levels per
+side of an instrument, quantities up to 65,535, and a hold window of 0 to
+8,191 ns.
+
+Ports
+=====
+
+All ports are synchronous to the rising edge of ``clk``. The following table
+lists them.
+
+.. table:: Ports of hsm_top
+
+   ======================= ===== ========= =========================================
+   Port                    Dir   Width     Description
+   ======================= ===== ========= =========================================
+   ``clk``                 in    1         Clock, 600 MHz
+   ``rst_n``               in    1         Synchronous reset, active low
+   ``tod``                 in    64        Time of day in ns, never decreasing
+   ``in_tdata[p]``         in    16 x 256  Order entry port ``p``, one message a beat
+   ``in_tvalid[p]``        in    16
+   ``in_tready[p]``        out   16
+   ``in_tlast[p]``         in    16        Ignored
+   ``rpt_tdata``           out   256       Execution reports, one report a beat
+   ``rpt_tvalid``          out   1
+   ``rpt_tready``          in    1
+   ``rpt_tlast``           out   1         Always 1
+   ``md_tdata``            out   256       Market data, one update a beat
+   ``md_tvalid``           out   1
+   ``md_tready``           in    1
+   ``md_tlast``            out   1         Always 1
+   ``jrn_aw*``             out   ..        AXI4 write address: id 4, addr 48, len 8,
+                                           size 3, burst 2, lock 1, cache 4, prot 3,
+                                           qos 4, valid; ``jrn_awready`` in
+   ``jrn_w*``              out   ..        AXI4 write data: data 256, strb 32, last,
+                                           valid; ``jrn_wready`` in
+   ``jrn_b*``              in    ..        AXI4 write response: id 4, resp 2, valid;
+                                           ``jrn_bready`` out
+   ``apb_p*``              ..    ..        APB4 completer: paddr 12, pprot 3, psel,
+                                           penable, pwrite, pwdata 32, pstrb 4 in;
+                                           pready, prdata 32, pslverr out
+   ======================= ===== ========= =========================================
+
+The streams follow AXI4-Stream and AXI4 handshake rules. A source holds its
+valid signal and data stable until the transfer. ``tod`` must never
+decrease and is sampled every cycle.
+
+The journal port issues only write transactions, with ``awid`` 0,
+``awburst`` INCR, ``awsize`` 32 bytes, ``awcache`` 0011, ``awprot`` 000,
+``awlock`` 0, ``awqos`` 0 and every ``wstrb`` bit set. Responses arrive in
+order because every burst uses one ID.
+
+Message Format
+==============
+
+Every ingress beat holds one 256-bit message. All types share one field
+map, and a field that a type does not use is ignored. The following table
+gives the fields.
+
+.. table:: Ingress message fields
+
+   =============== ========= ======= ===============================================
+   Field           Bits      Width   Use
+   =============== ========= ======= ===============================================
+   type            3:0       4       1 add, 2 cancel, 3 replace, 4 mass cancel,
+                                     5 heartbeat, 6 control, other values unknown
+   session         15:4      12      Sender's session, port x 256 + local index
+   verdict         20:16     5       Written by the engine for the journal
+   late            21        1       Written by the engine for the journal
+   instrument      31:22     10      Add, cancel, replace, control
+   side            32        1       0 buy, 1 sell (add)
+   market          33        1       1 market order (add)
+   tif             35:34     2       0 rest, 1 IOC, 2 FOK, 3 invalid (add)
+   post_only       36        1       Add, replace
+   stp             38:37     2       0 none, 1 cancel aggressor, 2 cancel resting,
+                                     3 cancel both (add, replace)
+   scope           39        1       Mass cancel: 0 session, 1 firm. Control:
+                                     1 all instruments
+   action          41:40     2       Control: 0 set phase, 1 set reference price,
+                                     2 kill session, 3 invalid
+   phase           43:42     2       Control: new phase
+   reserved        47:44     4       Ignored
+   display         63:48     16      Iceberg peak, 0 for a plain order (add)
+   timestamp       127:64    64      Receive timestamp in ns
+   price           159:128   32      Signed ticks: add limit price, replace new
+                                     price, control reference price
+   quantity        175:160   16      Add quantity, replace new open quantity
+   order_id        207:176   32      Cancel, replace. Bits 25:0 hold the order ID
+                                     and bits 31:26 must be zero
+   target          187:176   12      Mass cancel and kill target (session or
+                                     firm), the low bits of order_id
+   client_id       255:208   48      Client order ID, returned in reports
+   =============== ========= ======= ===============================================
+
+Bits ``verdict`` and ``late`` are ignored on input. In the journal record
+they hold the ingress verdict (reason code, 0 when accepted) and the late
+flag.
+
+Order ID
+--------
+
+The engine assigns a 26-bit order ID to every add that is acknowledged. The
+following table gives its fields.
+
+.. table:: Order ID fields
+
+   ========== ======= ======================================================
+   Field      Bits    Meaning
+   ========== ======= ======================================================
+   gen        7:0     Generation of the slot
+   slot       22:8    Slot in the lane's order store
+   lane       24:23   Lane
+   transient  25      Set for IOC and FOK orders, which hold no slot
+   ========== ======= ======================================================
+
+A resting-capable order (time in force rest) gets ``{0, lane, slot, gen}``.
+An IOC or FOK order gets a transient ID ``{1, lane, count}``, where
+``count`` is the 23-bit number of transient IDs that the lane has issued
+since reset, modulo 2^23 (bits 22:8 of the ID take ``count[22:8]`` and bits
+7:0 take ``count[7:0]``). A transient ID never matches a cancel or replace.
+
+Slots are allocated in command order. A lane first hands out slots that
+have never been used, in ascending order from slot 0 with generation 0. Once
+all ``LANE_SLOTS`` have been used, it takes the slot at the head of its free
+queue. A slot enters the tail of the free queue, with its generation plus
+one modulo 256, when its order leaves the book. Orders leave in the order of
+their events, and an add's own slot, when the add did not rest, is freed
+last in its message. A slot is therefore reused only after every other free
+slot.
+
+Reason Codes
+============
+
+A rejected message is never dropped. It is sequenced, journaled with its
+reason in ``verdict``, and answered with a reject report. The following
+table lists the reject reasons and the stage that finds each.
+
+.. table:: Reject reasons
+
+   ==== ========================= ======== ======================================
+   Code Name                      Stage    Condition
+   ==== ========================= ======== ======================================
+   1    UNKNOWN_TYPE              ingress  Type not 1 to 6
+   2    WRONG_PORT                ingress  Session not served by this port
+   3    SESSION_UNCONFIGURED      ingress  Session not configured
+   4    SESSION_DISABLED          ingress  Session not enabled
+   5    SESSION_KILLED            ingress  Session killed
+   6    NO_PRIVILEGE              ingress  Control without the control privilege,
+                                           or mass cancel by firm without the
+                                           firm privilege
+   7    BAD_FIELD                 ingress  See the field rules below
+   8    THROTTLED                 ingress  Token bucket empty
+   9    TS_BEHIND                 ingress  Timestamp below the port watermark
+   10   TS_AHEAD                  ingress  Timestamp more than 2^30 ns ahead of
+                                           ``tod``
+   11   QTY_LIMIT                 ingress  Add or replace quantity above
+                                           MAX_QUANTITY
+   12   UNKNOWN_INSTRUMENT        router   Instrument not configured
+   13   OUT_OF_BAND               router   Price outside the instrument's band
+   14   PHASE                     router   Not accepted in the current phase
+   15   LANE_DISABLED             router   Instrument on a disabled lane
+   16   INSTRUMENT_MISMATCH       router,  Replace names an instrument on another
+                                  lane     lane, or another instrument than the
+                                           order's own
+   17   UNKNOWN_ORDER             lane,    Stale or unknown order ID
+                                  router
+   18   NOT_OWNER                 lane     Cancel or replace by another session
+                                           without the firm privilege
+   19   NO_FREE_SLOT              lane     Order store full
+   20   POST_ONLY                 lane     Post-only order would take liquidity
+   ==== ========================= ======== ======================================
+
+A report that announces a cancelled order carries a cancel reason in the
+same field. The following table lists them.
+
+.. table:: Cancel reasons
+
+   ==== ================ ===================================================
+   Code Name             Cause
+   ==== ================ ===================================================
+   1    REQUESTED        Cancel, or replace with new quantity 0
+   2    IOC              Unfilled remainder of an IOC order
+   3    FOK              FOK order that could not be filled in full
+   4    STP_AGGRESSOR    Self-trade prevention cancelled the incoming order
+   5    STP_RESTING      Self-trade prevention cancelled the resting order
+   6    MASS             Mass cancel
+   7    KILL             Session kill
+   ==== ================ ===================================================
+
+Ingress
+=======
+
+Checks
+------
+
+Each port checks its messages in the order below. The first check that
+fails gives the reject reason.
+
+#. Type is 1 to 6, else UNKNOWN_TYPE. A heartbeat (type 5) skips the rest.
+#. ``session[11:8]`` equals the port number, else WRONG_PORT.
+#. The session is configured, else SESSION_UNCONFIGURED.
+#. The session is not killed, else SESSION_KILLED.
+#. The session is enabled, else SESSION_DISABLED.
+#. The timestamp is not below the port watermark, else TS_BEHIND.
+#. The timestamp is at most ``tod`` + 2^30, else TS_AHEAD.
+#. The fields are valid, else BAD_FIELD.
+#. The session holds the needed privilege, else NO_PRIVILEGE.
+#. The add or replace quantity is at most MAX_QUANTITY, else QTY_LIMIT.
+#. The session's token bucket holds a token, else THROTTLED.
+
+The following field rules give BAD_FIELD.
+
+.. table:: Field rules
+
+   ============== ===========================================================
+   Type           BAD_FIELD when
+   ============== ===========================================================
+   Add            quantity is 0, display exceeds quantity, tif is 3, market
+                  with post-only, or IOC or FOK with a display quantity
+   Cancel         order_id bits 31:26 are not zero
+   Replace        order_id bits 31:26 are not zero
+   Mass cancel    scope session and target is not the sender's session, or
+                  scope firm and target is not the sender's firm
+   Control        action 3, set reference with scope set, or a kill whose
+                  target session is served by another port
+   ============== ===========================================================
+
+A message that passes every check is accepted with verdict 0. Each queued
+message carries the firm and the firm privilege of its session (firm 0 for
+an unconfigured session).
+
+Watermark and ordering timestamp
+--------------------------------
+
+Each port keeps a watermark, the highest timestamp that has entered its
+queue. A timestamp is valid when it is at least the watermark and at most
+``tod`` + 2^30. The ordering timestamp of a queued message is its own
+timestamp when that is valid and the watermark otherwise. The watermark is
+then set to the ordering timestamp, so it advances with every valid
+timestamp, accepted or rejected, and never decreases. A rejected message
+with a valid timestamp is therefore ordered exactly as if it had been
+accepted.
+
+Heartbeats are never queued or sequenced and produce no output. A
+heartbeat with a valid timestamp advances the watermark, and one with an
+invalid timestamp is dropped.
+
+Port enable
+-----------
+
+A port is enabled by its bit in PORT_ENABLE. A disabled port holds
+``in_tready`` low. The disable takes effect for ordering once the port's
+queue is empty, so queued messages are still released in order. When a port
+is enabled again, its watermark is raised to the timestamp of the release
+frontier (defined below) if that is higher.
+
+Each port queues up to 256 messages. ``in_tready`` is low while the queue
+is full, while the port is disabled and during reset. A port accepts one
+beat per cycle.
+
+Sequencing
+==========
+
+Key and release rule
+--------------------
+
+The key of a queued message is its 64-bit ordering timestamp followed by
+the port's rotating priority ``(port - timestamp[3:0]) mod 16``. A smaller
+key is older. Keys are compared exactly on all bits, so ports silent for any
+length of time are ordered correctly.
+
+The horizon of an enabled port with an empty queue is the key
+``{watermark, (port - watermark[3:0]) mod 16}``. No later message of that
+port can have a smaller key. A port whose queue holds a message is
+represented by that message, and a disabled port with an empty queue does
+not take part.
+
+The oldest queued message W is released when either rule holds:
+
+* ``tod`` minus W's ordering timestamp is at least HOLD_WINDOW, or
+* W's key is below the horizon of every other enabled port with an empty
+  queue.
+
+Nothing is released while CTRL.RUN is low, or while the journal or the
+router cannot take the message. Under load one message is released every two
+cycles.
+
+Sequence numbers and late messages
+----------------------------------
+
+Each released message takes the next 64-bit sequence number. The counter
+is loaded from SEQ_BASE when SEQ_BASE_HI is written while the engine is
+stopped, and counts up by one per release.
+
+The release frontier is the largest key released so far. A released
+message whose key is below the frontier is late. A late message is
+processed normally, and its late flag is set in its journal record and in
+every report and update that it causes. A message that enters its port no
+later than HOLD_WINDOW after its timestamp, less the fixed ingress latency
+given in the ingress unit specification, is never late. An APB kill (once
+built) is injected with the port watermark as its ordering timestamp and is
+never flagged late.
+
+Journal
+=======
+
+Every sequenced message is written to the journal as one 32-byte record,
+the message with ``verdict`` and ``late`` filled in. Record n, counted from
+0 after reset, is written at byte address
+
+   JRN_BASE + (n mod (2^JRN_PAGES_LOG2 x 128)) x 32
+
+The ring holds 2^JRN_PAGES_LOG2 pages of 4 KiB (128 records). A record's
+sequence number is SEQ_BASE plus its index n.
+
+Records are written in bursts of up to 16 beats that never cross a
+16-record aligned group, so no burst crosses a page. A burst normally
+covers one whole group. When no message has arrived for JRN_IDLE_FLUSH
+cycles, the records of a partly filled group are written, and the next
+burst continues from the next record to the end of that group. Up to eight
+bursts are outstanding.
+
+The writer never overwrites a record that software has not released. It
+does not issue a burst covering record n while n is at least JRN_CONSUMER
+plus the ring size in records. It stalls instead, and so does the
+sequencer. No record is ever dropped.
+
+An error response (SLVERR or DECERR) stops the writer and sets the sticky
+JRN_STATUS.ERROR bit. Every burst that received an error keeps its data and
+is counted in JRN_STATUS.FAILED. Writing 1 to JRN_RETRY reissues all failed
+bursts in order, and the error clears when every retried burst has
+completed with OKAY. JRN_COMMIT gives the number of records covered by the
+unbroken run of OKAY bursts from record 0.
+
+Router
+======
+
+Instrument table
+----------------
+
+Each of the 1,024 instrument entries holds a lane, a lane-local index, a
+band base price, a reference price, a phase and a configured flag. The band
+of an instrument is ``base`` to ``base + 255`` ticks, and the level of a
+price is ``price - base``. Lane, local index and base may be written only
+while the engine is stopped. The phase and reference price change in-band by
+control messages, between two messages in sequence order.
+
+Phases
+------
+
+The phases are CLOSED (0), PREOPEN (1), OPEN (2) and HALTED (3). The
+following table gives what each phase accepts.
+
+.. table:: Phase rules
+
+   ======================== ========================== ============ ============== ==================
+   Phase                    Add                        Cancel, mass Replace        Matching
+                                                       cancel
+   ======================== ========================== ============ ============== ==================
+   CLOSED                   rejected                   accepted     rejected       none
+   PREOPEN, HALTED          limit and market with tif  accepted     accepted,      none, the book
+                            rest; IOC, FOK and                      no matching    may cross
+                            post-only rejected
+   OPEN                     all                        accepted     accepted       continuous
+   ======================== ========================== ============ ============== ==================
+
+A phase that is not accepted gives PHASE.
+
+Checks and routing
+------------------
+
+A message rejected at ingress goes straight to a reject report. Other
+messages are checked as follows, and the first failing check gives the
+reason.
+
+.. table:: Router checks
+
+   ============== ================================================================
+   Type           Checks in order
+   ============== ================================================================
+   Add            instrument configured (UNKNOWN_INSTRUMENT), its lane present
+                  and enabled (LANE_DISABLED), phase (PHASE), level in 0 to 255
+                  (OUT_OF_BAND). A market order takes level 255 for a buy and 0
+                  for a sell and needs no band check.
+   Cancel         no table read. The order ID's lane must be present and enabled
+                  (UNKNOWN_ORDER).
+   Replace        instrument configured (UNKNOWN_INSTRUMENT), its lane present and
+                  enabled (LANE_DISABLED), its lane equal to the order ID's lane
+                  (INSTRUMENT_MISMATCH), phase (PHASE), new level in 0 to 255
+                  (OUT_OF_BAND)
+   Mass cancel    none. Sent to every enabled lane.
+   Control        set phase or reference of one instrument: instrument configured
+                  (UNKNOWN_INSTRUMENT). Kill and all-instrument changes: none.
+   ============== ================================================================
+
+Control messages
+----------------
+
+A set-phase control message for one instrument acknowledges with a
+control report and publishes a phase update. Each enabled lane sees the
+change as a barrier in sequence order. When an instrument enters OPEN from
+another phase, its lane runs the uncross of that instrument first (not yet
+built, see the last section). An all-instruments change applies to every
+configured instrument, in ascending instrument order, and publishes one
+phase update per instrument whose phase changes. A set-reference message
+acknowledges and publishes a reference update. A kill acknowledges with a
+control report and then cancels every resting order of the target session
+with reason KILL.
+
+A mass cancel acknowledges with a mass-cancel report and then cancels every
+resting order of the target session or firm with reason MASS, lane by lane
+in ascending lane order and within a lane in ascending slot order.
+
+Matching
+========
+
+Adds
+----
+
+A limit order crosses in OPEN when its price reaches the best opposite
+price. It fills against resting orders in price-time priority at each
+resting order's price. A market order behaves as a limit order at its band
+edge with its own time in force, so a market order with tif rest may rest
+there. An IOC remainder is cancelled with reason IOC. Any other remainder
+rests at the tail of its level. A post-only order that would fill is
+rejected with POST_ONLY and never acknowledged. In PREOPEN and HALTED an add
+rests without matching.
+
+An FOK order is checked before any fill and is never partly filled. The
+check sums, over the opposite levels up to its limit in price-time order,
+the quantity it could take. With STP none every order counts in full. With
+cancel-resting, orders of the same firm are skipped and every other order
+counts in full. With cancel-aggressor and cancel-both, the sum stops at the
+first order of the same firm. Every level passed completely counts in full,
+and on the level of that order only the displayed quantity of the orders
+ahead of it counts, because an iceberg refreshed on that level moves behind
+it. When the sum covers the quantity, the FOK fills. Otherwise it is
+cancelled with reason FOK and no fill.
+
+Self-trade prevention compares firms. When an incoming order meets a
+resting order of its own firm, cancel-aggressor cancels the incoming
+remainder and stops. Cancel-resting cancels the resting order and goes on.
+Cancel-both cancels the resting order, then the incoming remainder, and
+stops. With STP none the two orders trade. A replace that crosses uses the
+STP mode and post-only flag of the replace message.
+
+An iceberg shows at most its display quantity. When the shown part is used
+up and hidden quantity remains, the order shows min(display, open) again at
+the tail of its level. The visible total of a level is the sum of the shown
+parts of its orders, and only the visible total is published.
+
+Cancels and replaces
+--------------------
+
+A cancel or replace is rejected with UNKNOWN_ORDER when the order ID is
+transient, names a slot at or above LANE_SLOTS, names a slot that holds no
+order, or carries another generation. It is rejected with NOT_OWNER when the
+sender's session differs from the order's session, unless the sender holds
+the firm privilege and its firm owns the order. A replace is rejected with
+INSTRUMENT_MISMATCH when the order rests on another instrument than the
+message names, and the order is left unchanged.
+
+A replace with new quantity 0 is a cancel. A replace at the same price with
+a lower quantity keeps the order's place in its queue. Any other replace
+moves the order to the tail of its new level with the same order ID, and
+the order matches if it now crosses. A replace that is post-only and would
+cross is rejected with POST_ONLY and the order is left unchanged.
+
+Event order
+-----------
+
+The reports and updates of one message appear in a fixed order. Within one
+lane the following rules give it.
+
+* An add gives its acknowledgement first, then one fill per resting order
+  matched, in matching order. A level update for a resting level follows the
+  last fill or cancel taken there, when the sweep leaves that level or ends
+  on it. Last comes the remainder: a cancel report (IOC, FOK or
+  STP_AGGRESSOR), or a level update for the level where it rests.
+* A resting order cancelled by self-trade prevention gives its cancel
+  report at the point where the sweep meets it.
+* A cancel gives a cancel report and then a level update.
+* A replace gives a replaced report, a level update for the old level when
+  the order moved, then its fills and level updates as for an add, and a
+  level update for the level where it rests.
+* A mass cancel or kill gives one cancel report and one level update per
+  cancelled order.
+
+Outputs
+=======
+
+Execution reports
+-----------------
+
+Every execution report is one beat. The following table gives its fields.
+
+.. table:: Execution report fields
+
+   ================ ========= ===== ===============================================
+   Field            Bits      Width Meaning
+   ================ ========= ===== ===============================================
+   channel_seq      63:0      64    Report channel sequence number
+   global_seq       127:64    64    Sequence number of the message
+   type             131:128   4     1 ack, 2 reject, 3 fill, 4 cancelled,
+                                    5 replaced, 6 control ack, 7 mass-cancel ack
+   reason           136:132   5     Reject or cancel reason
+   late             137       1     The message was late
+   side             138       1     Side of the order reported on
+   aggressor        139       1     Fill: 1 for the incoming order
+   session          151:140   12    Session of the order reported on
+   instrument       161:152   10    Instrument
+   order_id         187:162   26    Order ID
+   quantity         203:188   16    See below
+   client_id        251:204   48    Client order ID (not in fills)
+   price            235:204   32    Fill price (fills only)
+   leaves           251:236   16    Open quantity after the fill (fills only)
+   reserved         255:252   4     Zero
+   ================ ========= ===== ===============================================
+
+The following table gives the content of each report type. Fields not
+named are zero.
+
+.. table:: Report content
+
+   ============== ==========================================================
+   Type           Content
+   ============== ==========================================================
+   Ack            session, instrument, side, order ID, quantity (original),
+                  client ID of the add
+   Reject         session, instrument, side, order ID (bits 25:0 of the
+                  message's order_id field), quantity and client ID, all
+                  copied from the message, and the reject reason
+   Fill           one report for the incoming order (aggressor 1) then one
+                  for the resting order (aggressor 0). Each has its own
+                  session, side, order ID and leaves, and the common
+                  instrument, fill quantity and price
+   Cancelled      session, instrument, side and order ID of the cancelled
+                  order, quantity cancelled, cancel reason, and the client
+                  ID of the message when it came from the order's own add,
+                  cancel or replace (0 for STP_RESTING, MASS and KILL)
+   Replaced       session, instrument, side, order ID, new open quantity,
+                  client ID of the replace
+   Control ack    session, instrument and client ID of the message
+   Mass ack       session and client ID of the message
+   ============== ==========================================================
+
+Market data
+-----------
+
+Every market-data update is one beat. The following table gives its fields.
+
+.. table:: Market-data fields
+
+   ================ ========= ===== ===============================================
+   Field            Bits      Width Meaning
+   ================ ========= ===== ===============================================
+   channel_seq      63:0      64    Market-data channel sequence number
+   global_seq       127:64    64    Sequence number of the message
+   type             131:128   4     1 level, 2 trade, 3 phase, 4 auction,
+                                    5 reference price
+   late             132       1     The message was late
+   side             133       1     Level: its side. Trade: the incoming side
+   instrument       143:134   10    Instrument
+   price            175:144   32    Level price, trade price, auction price or
+                                    new reference price
+   quantity         207:176   32    Level visible total, trade quantity or
+                                    auction volume
+   phase            209:208   2     Phase update: the new phase
+   reserved         255:210   46    Zero
+   ================ ========= ===== ===============================================
+
+A level price is ``base + level`` of its instrument. A fill gives one trade
+update after its two reports have been formed. A level update carries the
+visible total after the change, 0 when the level is empty.
+
+Ordering and numbering
+----------------------
+
+Reports and updates leave in sequence-number order of the messages that
+caused them, and within a message in the order given above. Messages routed
+to several sources (mass cancel, kill, phase changes) give their own reports
+and updates first, then those of each lane in ascending lane order. Each
+channel numbers its beats from 0 after reset, one per beat. The two
+channels are independent, so their relative timing is free. No output
+carries the time of day.
+
+Registers
+=========
+
+The APB4 port reaches 32-bit registers at the byte addresses below. An
+access to an unmapped address completes with PSLVERR and no effect. A
+64-bit value is read as LO then HI, and reading LO latches HI. The following
+table gives the map.
+
+.. table:: Register map
+
+   ======= =================== ====== ========== =========================================
+   Offset  Name                Access Reset      Fields
+   ======= =================== ====== ========== =========================================
+   0x000   ID                  RO     0x48534D45 Block identifier
+   0x004   CTRL                RW     0          [0] RUN
+   0x008   STATUS              RO     ..         [0] IDLE, RUN low and every unit drained;
+                                                 [1] JRN_ERROR
+   0x00C   PORT_ENABLE         RW     0          [15:0] one bit a port
+   0x010   LANE_ENABLE         RW     0          [3:0] one bit a lane
+   0x014   HOLD_WINDOW         RW     0          [12:0] ns
+   0x018   MAX_QUANTITY        RW     0xFFFF     [15:0]
+   0x020   SEQ_BASE_LO         RW     0          Sequence number of the next release
+   0x024   SEQ_BASE_HI         RW     0          Written while stopped: loads SEQ_BASE
+   0x028   NEXT_SEQ_LO         RO     0
+   0x02C   NEXT_SEQ_HI         RO     0
+   0x030   JRN_BASE_LO         RW     0          Ring base, bits [11:0] read as 0
+   0x034   JRN_BASE_HI         RW     0          [15:0] address bits 47:32
+   0x038   JRN_PAGES_LOG2      RW     0          [4:0] ring of 2^n pages
+   0x03C   JRN_IDLE_FLUSH      RW     0          [15:0] idle cycles before a flush
+   0x040   JRN_COMMIT_LO       RO     0          Records committed
+   0x044   JRN_COMMIT_HI       RO     0
+   0x048   JRN_CONSUMER_LO     RW     0          Records released by software
+   0x04C   JRN_CONSUMER_HI     RW     0          Writing HI applies both halves
+   0x050   JRN_STATUS          RO     0          [0] ERROR, [7:4] FAILED bursts
+   0x054   JRN_RETRY           WO     ..         Write 1 to retry failed bursts
+   0x060   KILL_SESSION        WO     ..         [11:0] session to kill (not yet built)
+   0x080   SESS_INDEX          RW     0          [11:0] session
+   0x084   SESS_DATA0          RW     0          Session entry bits 31:0
+   0x088   SESS_DATA1          RW     0          Session entry bits 63:32
+   0x08C   SESS_DATA2          RW     0          Session entry bits 95:64
+   0x090   SESS_DATA3          RW     0          Session entry bits 127:96
+   0x094   SESS_FLAGS          RW     0          [0] configured, [1] enabled, [2] killed
+   0x098   SESS_CMD            WO     ..         1 read entry, 2 write entry
+   0x0A0   INSTR_INDEX         RW     0          [9:0] instrument
+   0x0A4   INSTR_BASE          RW     0          Band base price, signed
+   0x0A8   INSTR_REF           RW     0          Reference price, signed
+   0x0AC   INSTR_INFO          RW     0          [1:0] lane, [9:2] local index,
+                                                 [11:10] phase, [12] configured
+   0x0B0   INSTR_CMD           WO     ..         1 read entry, 2 write entry
+   0x100   CNT_RELEASED        RO     0          Messages released (LO, HI at +4)
+   0x108   CNT_LATE            RO     0          Late messages
+   0x110   CNT_STALL_JOURNAL   RO     0          Cycles the journal held a release
+   0x118   CNT_STALL_ROUTER    RO     0          Cycles the router held a release
+   0x120   CNT_REPORTS         RO     0          Execution reports sent
+   0x128   CNT_REJECTS         RO     0          Reject reports sent
+   0x130   CNT_FILLS           RO     0          Fills
+   0x138   CNT_MD_UPDATES      RO     0          Market-data updates sent
+   ======= =================== ====== ========== =========================================
+
+The session entry is a 128-bit word. The following table gives its fields.
+
+.. table:: Session entry
+
+   ============= ========= ==================================================
+   Field         Bits      Meaning
+   ============= ========= ==================================================
+   firm          11:0      Firm of the session
+   priv_control  12        May send control messages
+   priv_firm     13        May cancel orders and mass cancel for its firm
+   reserved      15:14     Zero
+   refill_ns     31:16     Throttle: ns per token, 0 for no throttle
+   burst         47:32     Throttle: bucket size
+   tokens        63:48     Throttle state: tokens
+   refill_ts     127:64    Throttle state: timestamp of the last refill
+   ============= ========= ==================================================
+
+SESS_CMD and INSTR_CMD hold PREADY low until the table has been read or
+written. An instrument write while the engine is not stopped completes with
+PSLVERR and no change. The engine is stopped when CTRL.RUN is low and
+STATUS.IDLE is set.
+
+Reset
+=====
+
+The engine has one clock domain and one reset. A low ``rst_n`` resets every
+control flop of every unit. While ``rst_n`` is low, every ``in_tready``,
+``rpt_tvalid``, ``md_tvalid``, ``jrn_awvalid``, ``jrn_wvalid`` and
+``apb_pready`` is low, so no port accepts or offers a transfer. After reset
+the registers hold their reset values, every session and instrument is
+unconfigured, every queue is empty, both channel sequence numbers start
+from 0, the journal record index starts from 0 and the next sequence number
+is 0. Tables must be loaded again after reset. No RAM content is relied on.
+An access on any port in the first cycle after reset is handled normally.
+
+Concurrent Requests
+===================
+
+The following table gives the outcome wherever two requests can meet on
+one resource.
+
+.. table:: Outcomes of concurrent requests
+
+   ========================================= =====================================================
+   Requests                                  Outcome
+   ========================================= =====================================================
+   Two messages with the same ordering       The rotating priority decides, and the order is the
+   timestamp on different ports              same on every replay.
+   Two messages on one order, slot, level    Sequence order decides. Each sees the result of every
+   or instrument                             message before it, whatever their spacing.
+   Cancel of an order that a fill has        The cancel is rejected with UNKNOWN_ORDER when the
+   completed                                 fill came first in sequence.
+   Stale cancel after its slot was reused    Rejected with UNKNOWN_ORDER by generation, unless 256
+                                             reuses of that slot have passed.
+   Orders at one price level                 Time priority by sequence number. A quantity decrease
+                                             by replace keeps the place.
+   Phase change and orders of its            The change applies exactly between two messages in
+   instrument                                sequence order.
+   APB session-table write and traffic of    Takes effect at no defined sequence number. In-band
+   that session                              messages are the replay-safe path.
+   APB instrument-table write                Allowed only while stopped, so never meets traffic.
+   Kill and the session's own messages       Messages sequenced before the kill are processed, and
+                                             later ones are rejected with SESSION_KILLED (kill not
+                                             yet built).
+   HOLD_WINDOW, PORT_ENABLE, LANE_ENABLE or  HOLD_WINDOW and PORT_ENABLE take effect at no defined
+   MAX_QUANTITY write during traffic         message. LANE_ENABLE may change only while stopped.
+                                             MAX_QUANTITY takes effect at no defined message.
+   JRN_CONSUMER write and the journal        Either value may be used for the next burst. No
+   writer                                    unreleased record is overwritten with either.
+   ========================================= =====================================================
+
+Not Yet Built
+=============
+
+The following features are specified above but not yet built. Tests that
+need them are listed as known issues.
+
+* Opening and reopening auctions (the uncross on entry to OPEN).
+* Session kill, by control message and by KILL_SESSION.
+* The token-bucket throttle.
