@@ -1,0 +1,261 @@
+// ============================================================================
+// hsm_top.sv : Hongshui-ME matching engine top level
+// ============================================================================
+
+module hsm_top
+  import hsm_pkg::*;
+#(
+    parameter int NUM_LANES        = FULL_LANES,
+    parameter int LANE_INSTRUMENTS = FULL_LANE_INSTR,
+    parameter int LANE_SLOTS       = FULL_LANE_SLOTS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Time of day from the chip's time core, in ns
+    input logic [TS_W-1:0] tod,
+
+    // Order entry, AXI4-Stream
+    input  logic [NUM_PORTS-1:0][BEAT_W-1:0] in_tdata,
+    input  logic [NUM_PORTS-1:0]             in_tvalid,
+    output logic [NUM_PORTS-1:0]             in_tready,
+    input  logic [NUM_PORTS-1:0]             in_tlast,
+
+    // Execution reports, AXI4-Stream
+    output logic [BEAT_W-1:0] rpt_tdata,
+    output logic              rpt_tvalid,
+    input  logic              rpt_tready,
+    output logic              rpt_tlast,
+
+    // Market data, AXI4-Stream
+    output logic [BEAT_W-1:0] md_tdata,
+    output logic              md_tvalid,
+    input  logic              md_tready,
+    output logic              md_tlast,
+
+    // Journal, AXI4 write manager
+    output logic [  AXI_ID_W-1:0] jrn_awid,
+    output logic [AXI_ADDR_W-1:0] jrn_awaddr,
+    output logic [           7:0] jrn_awlen,
+    output logic [           2:0] jrn_awsize,
+    output logic [           1:0] jrn_awburst,
+    output logic                  jrn_awlock,
+    output logic [           3:0] jrn_awcache,
+    output logic [           2:0] jrn_awprot,
+    output logic [           3:0] jrn_awqos,
+    output logic                  jrn_awvalid,
+    input  logic                  jrn_awready,
+    output logic [AXI_DATA_W-1:0] jrn_wdata,
+    output logic [AXI_STRB_W-1:0] jrn_wstrb,
+    output logic                  jrn_wlast,
+    output logic                  jrn_wvalid,
+    input  logic                  jrn_wready,
+    input  logic [  AXI_ID_W-1:0] jrn_bid,
+    input  logic [           1:0] jrn_bresp,
+    input  logic                  jrn_bvalid,
+    output logic                  jrn_bready,
+
+    // Configuration and counters, APB4
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic [           2:0] apb_pprot,
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    input  logic [           3:0] apb_pstrb,
+    output logic                  apb_pready,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pslverr
+);
+
+  localparam int SESSION_TABLE_W = SESSION_ENTRY_W + $bits(session_flags_t);
+  localparam int INSTR_TABLE_W = INSTR_ENTRY_W + 1;
+
+  // ==========================================================================
+  // Interfaces
+  // ==========================================================================
+
+  hsm_axis_if ingress_axis[NUM_PORTS] ();
+  hsm_port_if ports[NUM_PORTS] ();
+  hsm_table_if #(
+      .ADDR_W(LOCAL_SESSION_W),
+      .DATA_W(SESSION_TABLE_W)
+  ) session_tables[NUM_PORTS] ();
+
+  hsm_seq_if sequenced ();
+  hsm_axi_wr_if journal_axi ();
+  hsm_lane_cmd_if lane_cmds[NUM_LANES] ();
+  hsm_event_if lane_events[NUM_LANES] ();
+  hsm_event_if direct_events ();
+  hsm_order_if order ();
+  hsm_axis_if report_axis ();
+  hsm_axis_if md_axis ();
+  hsm_apb_if apb ();
+  hsm_cfg_if cfg ();
+  hsm_stat_if stat ();
+  hsm_table_if #(
+      .ADDR_W(INSTR_W),
+      .DATA_W(INSTR_TABLE_W)
+  ) instr_table ();
+
+  // ==========================================================================
+  // Ingress ports
+  // ==========================================================================
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ingress
+
+    logic kill_ack;
+    logic idle;
+
+    assign ingress_axis[p].tdata  = in_tdata[p];
+    assign ingress_axis[p].tvalid = in_tvalid[p];
+    assign ingress_axis[p].tlast  = in_tlast[p];
+    assign in_tready[p]           = ingress_axis[p].tready;
+    assign cfg.kill_ack[p]        = kill_ack;
+    assign cfg.port_idle[p]       = idle;
+
+    hsm_ingress #(
+        .PORT(p)
+    ) u_ingress (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .tod          (tod),
+        .axis         (ingress_axis[p]),
+        .port         (ports[p]),
+        .cfg          (cfg),
+        .session_table(session_tables[p]),
+        .kill_ack     (kill_ack),
+        .idle         (idle)
+    );
+
+  end
+
+  // ==========================================================================
+  // Sequencer and journal
+  // ==========================================================================
+
+  hsm_sequencer u_sequencer (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .tod  (tod),
+      .ports(ports),
+      .out  (sequenced),
+      .cfg  (cfg),
+      .stat (stat)
+  );
+
+  hsm_journal u_journal (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (sequenced),
+      .axi  (journal_axi),
+      .cfg  (cfg)
+  );
+
+  assign jrn_awid            = journal_axi.awid;
+  assign jrn_awaddr          = journal_axi.awaddr;
+  assign jrn_awlen           = journal_axi.awlen;
+  assign jrn_awsize          = journal_axi.awsize;
+  assign jrn_awburst         = journal_axi.awburst;
+  assign jrn_awlock          = 1'b0;
+  assign jrn_awcache         = 4'b0011;
+  assign jrn_awprot          = 3'b000;
+  assign jrn_awqos           = 4'b0000;
+  assign jrn_awvalid         = journal_axi.awvalid;
+  assign journal_axi.awready = jrn_awready;
+  assign jrn_wdata           = journal_axi.wdata;
+  assign jrn_wstrb           = journal_axi.wstrb;
+  assign jrn_wlast           = journal_axi.wlast;
+  assign jrn_wvalid          = journal_axi.wvalid;
+  assign journal_axi.wready  = jrn_wready;
+  assign journal_axi.bid     = jrn_bid;
+  assign journal_axi.bresp   = jrn_bresp;
+  assign journal_axi.bvalid  = jrn_bvalid;
+  assign jrn_bready          = journal_axi.bready;
+
+  // ==========================================================================
+  // Router and lanes
+  // ==========================================================================
+
+  hsm_router #(
+      .NUM_LANES       (NUM_LANES),
+      .LANE_INSTRUMENTS(LANE_INSTRUMENTS)
+  ) u_router (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in         (sequenced),
+      .lanes      (lane_cmds),
+      .order      (order),
+      .direct     (direct_events),
+      .instr_table(instr_table),
+      .cfg        (cfg)
+  );
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    hsm_lane #(
+        .LANE            (l),
+        .LANE_INSTRUMENTS(LANE_INSTRUMENTS),
+        .LANE_SLOTS      (LANE_SLOTS)
+    ) u_lane (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .cmd   (lane_cmds[l]),
+        .events(lane_events[l])
+    );
+  end
+
+  // ==========================================================================
+  // Output merger
+  // ==========================================================================
+
+  hsm_out_merger #(
+      .NUM_LANES(NUM_LANES)
+  ) u_merger (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .order (order),
+      .direct(direct_events),
+      .lanes (lane_events),
+      .report(report_axis),
+      .md    (md_axis),
+      .cfg   (cfg),
+      .stat  (stat)
+  );
+
+  assign rpt_tdata          = report_axis.tdata;
+  assign rpt_tvalid         = report_axis.tvalid;
+  assign rpt_tlast          = report_axis.tlast;
+  assign report_axis.tready = rpt_tready;
+  assign md_tdata           = md_axis.tdata;
+  assign md_tvalid          = md_axis.tvalid;
+  assign md_tlast           = md_axis.tlast;
+  assign md_axis.tready     = md_tready;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  assign apb.paddr          = apb_paddr;
+  assign apb.pprot          = apb_pprot;
+  assign apb.psel           = apb_psel;
+  assign apb.penable        = apb_penable;
+  assign apb.pwrite         = apb_pwrite;
+  assign apb.pwdata         = apb_pwdata;
+  assign apb.pstrb          = apb_pstrb;
+  assign apb_pready         = apb.pready;
+  assign apb_prdata         = apb.prdata;
+  assign apb_pslverr        = apb.pslverr;
+
+  hsm_csr #(
+      .NUM_LANES(NUM_LANES)
+  ) u_csr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .apb           (apb),
+      .cfg           (cfg),
+      .session_tables(session_tables),
+      .instr_table   (instr_table),
+      .stat          (stat)
+  );
+
+endmodule
