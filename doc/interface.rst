@@ -358,13 +358,16 @@ bursts are outstanding.
 The writer never overwrites a record that software has not released. It
 does not issue a burst covering record n while n is at least JRN_CONSUMER
 plus the ring size in records. It stalls instead, and so does the
-sequencer. No record is ever dropped.
+sequencer. No record is ever dropped. Software must never decrease
+JRN_CONSUMER. JRN_BASE and JRN_PAGES_LOG2 are taken only while the journal
+holds no record, so they must be set before traffic starts.
 
 An error response (SLVERR or DECERR) stops the writer and sets the sticky
 JRN_STATUS.ERROR bit. Every burst that received an error keeps its data and
 is counted in JRN_STATUS.FAILED. Writing 1 to JRN_RETRY reissues all failed
 bursts in order, and the error clears when every retried burst has
-completed with OKAY. JRN_COMMIT gives the number of records covered by the
+completed with OKAY. A burst that fails again is marked again and needs
+another write to JRN_RETRY. JRN_COMMIT gives the number of records covered by the
 unbroken run of OKAY bursts from record 0.
 
 Router
@@ -647,7 +650,7 @@ table gives the map.
    0x030   JRN_BASE_LO         RW     0          Ring base, bits [11:0] read as 0
    0x034   JRN_BASE_HI         RW     0          [15:0] address bits 47:32
    0x038   JRN_PAGES_LOG2      RW     0          [4:0] ring of 2^n pages
-   0x03C   JRN_IDLE_FLUSH      RW     0          [15:0] idle cycles before a flush
+   0x03C   JRN_IDLE_FLUSH      RW     64         [15:0] idle cycles before a flush
    0x040   JRN_COMMIT_LO       RO     0          Records committed
    0x044   JRN_COMMIT_HI       RO     0
    0x048   JRN_CONSUMER_LO     RW     0          Records released by software

@@ -1,0 +1,678 @@
+// ============================================================================
+// hsm_journal.sv : journal ring writer over AXI4
+// ============================================================================
+
+module hsm_journal
+  import hsm_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+          hsm_seq_if.journal    in,
+          hsm_axi_wr_if.manager axi,
+          hsm_cfg_if.journal    cfg
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int GROUP_RECORDS = JRN_BURST_BEATS;
+  localparam int GROUP_W = $clog2(GROUP_RECORDS);
+  localparam int LEN_W = GROUP_W + 1;
+  localparam int BUFFER_RECORDS = JRN_BUFFER_BEATS;
+  localparam int BUFFER_W = $clog2(BUFFER_RECORDS);
+  localparam int COUNT_W = BUFFER_W + 1;
+  localparam int ENTRIES = JRN_MAX_BURSTS;
+  localparam int ENTRY_W = $clog2(ENTRIES);
+  localparam int RECORD_W = $clog2(JRN_RECORD_BYTES);
+  localparam int PAGE_W = $clog2(JRN_PAGE_BYTES);
+  localparam int PAGE_RECORDS_W = $clog2(JRN_PAGE_RECORDS);
+  localparam int PAGE_ADDR_W = AXI_ADDR_W - PAGE_W;
+  localparam int PAGE_INDEX_W = 2 ** JRN_PAGES_LOG2_W - 1;
+  localparam int HALF_W = SEQ_W / 2;
+  localparam int ROOM_W = 8;
+  localparam int IDLE_W = 16;
+  localparam int FAILED_W = 4;
+
+  // Page address sum, split in two stages
+  localparam int PAGE_LOW_W = PAGE_ADDR_W / 2;
+  localparam int PAGE_HIGH_W = PAGE_ADDR_W - PAGE_LOW_W;
+  localparam int INDEX_HIGH_W = PAGE_INDEX_W - PAGE_LOW_W;
+
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [COUNT_W-1:0] BUFFER_FULL = COUNT_W'(BUFFER_RECORDS);
+  localparam logic [LEN_W-1:0] GROUP_LEN = LEN_W'(GROUP_RECORDS);
+  localparam logic [ENTRY_W:0] TABLE_FULL = (ENTRY_W + 1)'(ENTRIES);
+  localparam logic [ROOM_W-1:0] ROOM_MAX = '1;
+
+  typedef enum logic [2:0] {
+    ENTRY_EMPTY  = 3'd0,
+    ENTRY_FORMED = 3'd1,
+    ENTRY_SENT   = 3'd2,
+    ENTRY_OKAY   = 3'd3,
+    ENTRY_FAILED = 3'd4,
+    ENTRY_RETRY  = 3'd5
+  } entry_state_e;
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  // Record intake
+  logic                                accept;
+  logic         [         COUNT_W-1:0] occupancy;
+  logic         [         COUNT_W-1:0] pending;
+  logic         [        BUFFER_W-1:0] write_ptr;
+  logic         [          IDLE_W-1:0] idle_count;
+
+  // Burst formation
+  logic         [           SEQ_W-1:0] formed;
+  logic         [         GROUP_W-1:0] group_offset;
+  logic         [           LEN_W-1:0] group_left;
+  logic                                group_full;
+  logic                                flush_due;
+  logic         [           LEN_W-1:0] form_len;
+  logic                                form;
+  logic         [           LEN_W-1:0] offset_sum;
+  logic                                group_done;
+  logic                                page_cross;
+
+  // Settings and address pipeline
+  logic         [     PAGE_ADDR_W-1:0] base_page;
+  logic         [JRN_PAGES_LOG2_W-1:0] ring_log2;
+  logic                                settings_stale;
+  logic                                settings_load;
+  logic         [    PAGE_INDEX_W-1:0] page_mask;
+  logic         [    PAGE_INDEX_W-1:0] page_index;
+  logic                                page_step1;
+  logic                                page_step2;
+  logic                                page_valid;
+  logic         [        PAGE_LOW_W:0] page_low_sum;
+  logic         [     PAGE_HIGH_W-1:0] page_base_high;
+  logic         [    INDEX_HIGH_W-1:0] page_index_high;
+  logic         [     PAGE_ADDR_W-1:0] page_addr;
+
+  // Consumer limit and room
+  logic         [           SEQ_W-1:0] consumer;
+  logic                                consumer_load;
+  logic         [                 2:0] refresh;
+  logic                                active;
+  logic                                track;
+  logic         [           SEQ_W-1:0] ring_records;
+  logic         [            HALF_W:0] limit_low_sum;
+  logic         [          HALF_W-1:0] limit_consumer_high;
+  logic         [          HALF_W-1:0] limit_ring_high;
+  logic         [           SEQ_W-1:0] limit;
+  logic                                limit_step1;
+  logic                                limit_valid;
+  logic         [            HALF_W:0] room_low_diff;
+  logic         [          HALF_W-1:0] room_high_diff;
+  logic         [          HALF_W-1:0] room_high;
+  logic         [          HALF_W-1:0] room_low;
+  logic         [          ROOM_W-1:0] room;
+  logic                                room_step1;
+  logic                                room_step2;
+  logic                                room_valid;
+
+  // Burst table
+  entry_state_e                        entry_state         [ENTRIES];
+  logic         [         ENTRIES-1:0] entry_failed;
+  logic         [     PAGE_ADDR_W-1:0] entry_page          [ENTRIES];
+  logic         [        BUFFER_W-1:0] entry_start         [ENTRIES];
+  logic         [         GROUP_W-1:0] entry_last          [ENTRIES];
+  logic         [         ENTRY_W-1:0] head;
+  logic         [         ENTRY_W-1:0] tail;
+  logic         [         ENTRY_W-1:0] send;
+  logic         [           ENTRY_W:0] entry_count;
+  logic                                error;
+  logic         [        FAILED_W-1:0] failed_count;
+  logic                                commit;
+  logic         [           LEN_W-1:0] commit_len;
+  logic         [           LEN_W-1:0] commit_sum;
+  logic         [           SEQ_W-1:0] committed;
+
+  // Address channel
+  logic         [         ENTRIES-1:0] retry_mask;
+  logic         [         ENTRIES-1:0] retry_rotated;
+  logic         [         ENTRY_W-1:0] retry_step;
+  logic                                retry_any;
+  logic                                new_ready;
+  logic                                candidate_valid;
+  logic         [         ENTRY_W-1:0] candidate;
+  logic                                aw_load;
+  logic                                awvalid_q;
+  logic         [      AXI_ADDR_W-1:0] awaddr_q;
+  logic         [         GROUP_W-1:0] awlen_q;
+
+  // Issue order, shared by data and response channels
+  logic         [         ENTRY_W-1:0] order_entry         [ENTRIES];
+  logic         [        BUFFER_W-1:0] order_start         [ENTRIES];
+  logic         [         GROUP_W-1:0] order_last          [ENTRIES];
+  logic         [           ENTRY_W:0] order_push;
+  logic         [           ENTRY_W:0] order_data;
+  logic         [           ENTRY_W:0] order_resp;
+
+  // Data channel
+  logic                                data_ready;
+  logic         [         ENTRY_W-1:0] data_slot;
+  logic         [         GROUP_W-1:0] data_beat;
+  logic                                read_fire;
+  logic                                read_last;
+  logic         [        BUFFER_W-1:0] read_addr;
+  logic         [         GROUP_W-1:0] read_offset;
+  logic         [           MSG_W-1:0] read_data;
+  logic                                staged;
+  logic                                staged_last;
+  logic                                w_move;
+  logic                                wvalid_q;
+  logic                                wlast_q;
+  logic         [      AXI_DATA_W-1:0] wdata_q;
+
+  // Response channel
+  logic                                b_fire;
+  logic                                b_okay;
+  logic         [         ENTRY_W-1:0] b_entry;
+
+  // ==========================================================================
+  // Record intake and buffer
+  // ==========================================================================
+
+  assign accept = in.fire;
+  assign in.journal_ready = rst_n && (occupancy != BUFFER_FULL);
+
+  // Records sit at their index modulo the buffer size. A record is written
+  // only once the record one buffer earlier is committed, so the write
+  // address never meets a read of a live record.
+  hsm_ram_1r1w #(
+      .DEPTH(BUFFER_RECORDS),
+      .WIDTH(MSG_W)
+  ) u_buffer (
+      .clk  (clk),
+      .re   (read_fire),
+      .raddr(read_addr),
+      .rdata(read_data),
+      .we   (accept),
+      .waddr(write_ptr),
+      .wdata(in.data.msg)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr <= '0;
+    end else if (accept) begin
+      write_ptr <= write_ptr + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occupancy <= '0;
+    end else if (accept || commit) begin
+      occupancy <= occupancy + COUNT_W'(accept) - (commit ? COUNT_W'(commit_len) : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= '0;
+    end else if (accept || form) begin
+      pending <= pending + COUNT_W'(accept) - (form ? COUNT_W'(form_len) : '0);
+    end
+  end
+
+  // Idle cycles since the last accepted record
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_count <= '0;
+    end else if (accept) begin
+      if (idle_count != '0) begin
+        idle_count <= '0;
+      end
+    end else if (pending != '0 && idle_count != '1) begin
+      idle_count <= idle_count + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Burst formation
+  // ==========================================================================
+
+  // A burst runs from the first unformed record to the end of its group,
+  // or to the last buffered record when the idle flush is due.
+  assign group_offset = formed[GROUP_W-1:0];
+  assign group_left = GROUP_LEN - LEN_W'(group_offset);
+  assign group_full = pending >= COUNT_W'(group_left);
+  assign flush_due = (pending != '0) && (idle_count >= cfg.jrn_idle_flush);
+  assign form_len = group_full ? group_left : LEN_W'(pending);
+
+  assign form = (group_full || flush_due)
+             && (entry_count != TABLE_FULL)
+             && page_valid
+             && room_valid
+             && (ROOM_W'(form_len) <= room);
+
+  assign offset_sum = LEN_W'(group_offset) + form_len;
+  assign group_done = offset_sum[GROUP_W];
+  assign page_cross = group_done && (&formed[PAGE_RECORDS_W-1:GROUP_W]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      formed <= '0;
+    end else if (form) begin
+      if (group_done) begin
+        formed <= {formed[SEQ_W-1:GROUP_W] + 1'b1, {GROUP_W{1'b0}}};
+      end else begin
+        formed[GROUP_W-1:0] <= offset_sum[GROUP_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Ring settings
+  // ==========================================================================
+
+  // Base and size are taken only while the buffer is empty, so every burst
+  // of one run uses one ring.
+  assign settings_load = occupancy == '0
+                      && (settings_stale
+                          || cfg.jrn_base[AXI_ADDR_W-1:PAGE_W] != base_page
+                          || cfg.jrn_pages_log2 != ring_log2);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settings_stale <= 1'b1;
+    end else if (settings_load) begin
+      settings_stale <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (settings_load) begin
+      base_page <= cfg.jrn_base[AXI_ADDR_W-1:PAGE_W];
+      ring_log2 <= cfg.jrn_pages_log2;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < PAGE_INDEX_W; i++) begin
+      page_mask[i] = i < int'(ring_log2);
+    end
+  end
+
+  assign page_index = formed[PAGE_RECORDS_W+:PAGE_INDEX_W] & page_mask;
+
+  // ==========================================================================
+  // Page address
+  // ==========================================================================
+
+  // Recomputed after a settings load and after each page crossing. Pages
+  // are at least 128 records apart, so formation waits two cycles once a
+  // page.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      page_step1 <= 1'b0;
+      page_step2 <= 1'b0;
+      page_valid <= 1'b0;
+    end else if (settings_load || (form && page_cross) || page_step1 || page_step2) begin
+      page_step1 <= settings_load || (form && page_cross);
+      page_step2 <= page_step1;
+      page_valid <= page_step2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (page_step1) begin
+      page_low_sum    <= {1'b0, base_page[PAGE_LOW_W-1:0]} + {1'b0, page_index[PAGE_LOW_W-1:0]};
+      page_base_high  <= base_page[PAGE_ADDR_W-1:PAGE_LOW_W];
+      page_index_high <= page_index[PAGE_INDEX_W-1:PAGE_LOW_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (page_step2) begin
+      page_addr <= {
+        page_base_high + PAGE_HIGH_W'(page_index_high) + PAGE_HIGH_W'(page_low_sum[PAGE_LOW_W]),
+        page_low_sum[PAGE_LOW_W-1:0]
+      };
+    end
+  end
+
+  // ==========================================================================
+  // Consumer limit
+  // ==========================================================================
+
+  // limit = consumer + ring records, the first record that may not be
+  // written yet. A rising consumer leaves the old limit in place for two
+  // cycles, which only delays formation.
+  assign consumer_load = settings_load || (cfg.jrn_consumer != consumer);
+
+  always_ff @(posedge clk) begin
+    if (consumer_load) begin
+      consumer <= cfg.jrn_consumer;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refresh <= '0;
+    end else if (consumer_load) begin
+      refresh <= '1;
+    end else if (refresh != '0) begin
+      refresh <= refresh - 1'b1;
+    end
+  end
+
+  assign active = (occupancy != '0) || (refresh != '0);
+  assign track = active || settings_load;
+  assign ring_records = SEQ_W'(1'b1) << (PAGE_RECORDS_W + int'(ring_log2));
+
+  always_ff @(posedge clk) begin
+    if (active) begin
+      limit_low_sum <= {1'b0, consumer[HALF_W-1:0]} + {1'b0, ring_records[HALF_W-1:0]};
+      limit_consumer_high <= consumer[SEQ_W-1:HALF_W];
+      limit_ring_high <= ring_records[SEQ_W-1:HALF_W];
+      limit <= {
+        limit_consumer_high + limit_ring_high + HALF_W'(limit_low_sum[HALF_W]),
+        limit_low_sum[HALF_W-1:0]
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit_step1 <= 1'b0;
+      limit_valid <= 1'b0;
+    end else if (track) begin
+      limit_step1 <= !settings_load;
+      limit_valid <= limit_step1 && !settings_load;
+    end
+  end
+
+  // ==========================================================================
+  // Room below the limit
+  // ==========================================================================
+
+  // room = limit - formed, clamped to 255. Every formation moves formed, so
+  // the next formation waits three cycles for a fresh room.
+  always_ff @(posedge clk) begin
+    if (active) begin
+      room_low_diff  <= {1'b0, limit[HALF_W-1:0]} - {1'b0, formed[HALF_W-1:0]};
+      room_high_diff <= limit[SEQ_W-1:HALF_W] - formed[SEQ_W-1:HALF_W];
+      room_high      <= room_high_diff - HALF_W'(room_low_diff[HALF_W]);
+      room_low       <= room_low_diff[HALF_W-1:0];
+      if (room_high[HALF_W-1]) begin
+        room <= '0;
+      end else if (room_high != '0 || room_low[HALF_W-1:ROOM_W] != '0) begin
+        room <= ROOM_MAX;
+      end else begin
+        room <= room_low[ROOM_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room_step1 <= 1'b0;
+      room_step2 <= 1'b0;
+      room_valid <= 1'b0;
+    end else if (track) begin
+      room_step1 <= limit_valid && !form && !settings_load;
+      room_step2 <= room_step1 && !form && !settings_load;
+      room_valid <= room_step2 && !form && !settings_load;
+    end
+  end
+
+  // ==========================================================================
+  // Burst table
+  // ==========================================================================
+
+  assign commit = entry_state[head] == ENTRY_OKAY;
+  assign commit_len = LEN_W'(entry_last[head]) + 1'b1;
+  assign commit_sum = LEN_W'(committed[GROUP_W-1:0]) + commit_len;
+  assign error = |entry_failed;
+
+  assign b_fire = axi.bvalid && axi.bready;
+  assign b_okay = !axi.bresp[1];
+  assign b_entry = order_entry[order_resp[ENTRY_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head        <= '0;
+      tail        <= '0;
+      send        <= '0;
+      entry_count <= '0;
+    end else begin
+      if (form) begin
+        tail <= tail + 1'b1;
+      end
+      if (commit) begin
+        head <= head + 1'b1;
+      end
+      if (aw_load && !retry_any) begin
+        send <= send + 1'b1;
+      end
+      if (form != commit) begin
+        entry_count <= form ? entry_count + 1'b1 : entry_count - 1'b1;
+      end
+    end
+  end
+
+  // Each event names an entry in a different state, so at most one of them
+  // touches an entry in one cycle.
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+
+    localparam logic [ENTRY_W-1:0] INDEX = ENTRY_W'(e);
+
+    logic formed_here;
+    logic sent_here;
+    logic answered_here;
+    logic committed_here;
+    logic retried_here;
+
+    assign formed_here    = form && (tail == INDEX);
+    assign sent_here      = aw_load && (candidate == INDEX);
+    assign answered_here  = b_fire && (b_entry == INDEX);
+    assign committed_here = commit && (head == INDEX);
+    assign retried_here   = cfg.jrn_retry && (entry_state[e] == ENTRY_FAILED);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        entry_state[e]  <= ENTRY_EMPTY;
+        entry_failed[e] <= 1'b0;
+      end else begin
+        if (formed_here) begin
+          entry_state[e] <= ENTRY_FORMED;
+        end else if (sent_here) begin
+          entry_state[e] <= ENTRY_SENT;
+        end else if (answered_here) begin
+          entry_state[e] <= b_okay ? ENTRY_OKAY : ENTRY_FAILED;
+        end else if (committed_here) begin
+          entry_state[e] <= ENTRY_EMPTY;
+        end else if (retried_here) begin
+          entry_state[e] <= ENTRY_RETRY;
+        end
+        if (answered_here && (entry_failed[e] == b_okay)) begin
+          entry_failed[e] <= !b_okay;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (formed_here) begin
+        entry_page[e]  <= page_addr;
+        entry_start[e] <= formed[BUFFER_W-1:0];
+        entry_last[e]  <= GROUP_W'(form_len - 1'b1);
+      end
+    end
+
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      committed <= '0;
+    end else if (commit) begin
+      if (commit_sum[GROUP_W]) begin
+        committed <= {committed[SEQ_W-1:GROUP_W] + 1'b1, {GROUP_W{1'b0}}};
+      end else begin
+        committed[GROUP_W-1:0] <= commit_sum[GROUP_W-1:0];
+      end
+    end
+  end
+
+  assign cfg.jrn_committed = committed;
+  assign cfg.jrn_error = error;
+  assign cfg.jrn_idle = occupancy == '0;
+
+  always_comb begin
+    failed_count = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      failed_count = failed_count + FAILED_W'(entry_failed[e]);
+    end
+  end
+
+  assign cfg.jrn_failed = failed_count;
+
+  // ==========================================================================
+  // Address channel
+  // ==========================================================================
+
+  // Retried bursts go first, oldest first from the head. A burst never sent
+  // waits while any entry is marked failed.
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      retry_mask[e] = entry_state[e] == ENTRY_RETRY;
+    end
+    retry_rotated = (retry_mask >> head) | (retry_mask << (ENTRIES - int'(head)));
+    retry_step = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (retry_rotated[e]) begin
+        retry_step = ENTRY_W'(unsigned'(e));
+      end
+    end
+  end
+
+  assign retry_any = |retry_mask;
+  assign new_ready = (entry_state[send] == ENTRY_FORMED) && !error;
+  assign candidate_valid = retry_any || new_ready;
+  assign candidate = retry_any ? head + retry_step : send;
+  assign aw_load = candidate_valid && (!awvalid_q || axi.awready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      awvalid_q <= 1'b0;
+    end else if (aw_load || axi.awready) begin
+      awvalid_q <= aw_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_load) begin
+      awaddr_q <= {entry_page[candidate], entry_start[candidate], {RECORD_W{1'b0}}};
+      awlen_q  <= entry_last[candidate];
+    end
+  end
+
+  assign axi.awid    = '0;
+  assign axi.awaddr  = awaddr_q;
+  assign axi.awlen   = 8'(awlen_q);
+  assign axi.awsize  = 3'(RECORD_W);
+  assign axi.awburst = BURST_INCR;
+  assign axi.awvalid = awvalid_q && rst_n;
+
+  // ==========================================================================
+  // Issue order
+  // ==========================================================================
+
+  // One slot per burst from its address load to its response. The data
+  // channel starts a burst only after its address has been loaded, so W
+  // never leads AW.
+  always_ff @(posedge clk) begin
+    if (aw_load) begin
+      order_entry[order_push[ENTRY_W-1:0]] <= candidate;
+      order_start[order_push[ENTRY_W-1:0]] <= entry_start[candidate];
+      order_last[order_push[ENTRY_W-1:0]]  <= entry_last[candidate];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_push <= '0;
+      order_data <= '0;
+      order_resp <= '0;
+    end else begin
+      if (aw_load) begin
+        order_push <= order_push + 1'b1;
+      end
+      if (read_fire && read_last) begin
+        order_data <= order_data + 1'b1;
+      end
+      if (b_fire) begin
+        order_resp <= order_resp + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Data channel
+  // ==========================================================================
+
+  // The RAM output holds a fetched beat until the output register takes it,
+  // so beats stream back to back.
+  assign data_ready = order_data != order_push;
+  assign data_slot = order_data[ENTRY_W-1:0];
+  assign read_last = data_beat == order_last[data_slot];
+  assign read_offset = order_start[data_slot][GROUP_W-1:0] + data_beat;
+  assign read_addr = {order_start[data_slot][BUFFER_W-1:GROUP_W], read_offset};
+
+  assign w_move = staged && (!wvalid_q || axi.wready);
+  assign read_fire = data_ready && (!staged || w_move);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_beat <= '0;
+    end else if (read_fire) begin
+      data_beat <= read_last ? '0 : data_beat + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staged <= 1'b0;
+    end else if (read_fire || w_move) begin
+      staged <= read_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_fire) begin
+      staged_last <= read_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wvalid_q <= 1'b0;
+    end else if (w_move || axi.wready) begin
+      wvalid_q <= w_move;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_move) begin
+      wdata_q <= read_data;
+      wlast_q <= staged_last;
+    end
+  end
+
+  assign axi.wdata  = wdata_q;
+  assign axi.wstrb  = '1;
+  assign axi.wlast  = wlast_q;
+  assign axi.wvalid = wvalid_q && rst_n;
+
+  // ==========================================================================
+  // Response channel
+  // ==========================================================================
+
+  assign axi.bready = rst_n;
+
+endmodule

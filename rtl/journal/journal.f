@@ -1,0 +1,1 @@
+rtl/journal/hsm_journal.sv
