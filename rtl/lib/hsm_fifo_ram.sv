@@ -22,21 +22,20 @@ module hsm_fifo_ram #(
 );
 
   localparam int PTR_W = $clog2(DEPTH);
-  localparam int RAM_COUNT_W = $clog2(DEPTH + 1);
 
-  logic [      PTR_W-1:0] write_ptr;
-  logic [      PTR_W-1:0] read_ptr;
-  logic [RAM_COUNT_W-1:0] ram_count;
-  logic                   read_pending;
-  logic [      WIDTH-1:0] ram_rdata;
-  logic [      WIDTH-1:0] stage           [2];
-  logic [            1:0] stage_count;
-  logic                   push;
-  logic                   pop;
-  logic                   ram_read;
-  logic [            1:0] stage_after_pop;
+  logic [  PTR_W-1:0] write_ptr;
+  logic [  PTR_W-1:0] read_ptr;
+  logic [COUNT_W-1:0] ram_count;
+  logic               read_pending;
+  logic [  WIDTH-1:0] ram_rdata;
+  logic [  WIDTH-1:0] stage           [2];
+  logic [        1:0] stage_count;
+  logic               push;
+  logic               pop;
+  logic               ram_read;
+  logic [        1:0] stage_after_pop;
 
-  assign in_ready = ram_count < RAM_COUNT_W'(DEPTH);
+  assign in_ready = ram_count < COUNT_W'(DEPTH);
   assign push = in_valid && in_ready;
   assign out_valid = stage_count != 2'd0;
   assign out_data = stage[0];
@@ -46,7 +45,7 @@ module hsm_fifo_ram #(
   // Prefetch while the stage, counting the read in flight, has room
   assign ram_read = (ram_count != '0) && ((stage_after_pop + {1'b0, read_pending}) <= 2'd1);
 
-  assign count = COUNT_W'(ram_count) + COUNT_W'(stage_count) + COUNT_W'(read_pending);
+  assign count = ram_count + COUNT_W'(stage_count) + COUNT_W'(read_pending);
 
   hsm_ram_1r1w #(
       .DEPTH(DEPTH),

@@ -71,7 +71,11 @@ module hsm_ram_1r1w #(
       assign macro_waddr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, waddr};
     end
 
-    assign pad_wdata = PAD_W'(wdata);
+    if (PAD_W > WIDTH) begin : g_pad
+      assign pad_wdata = {{(PAD_W - WIDTH) {1'b0}}, wdata};
+    end else begin : g_no_pad
+      assign pad_wdata = wdata;
+    end
 
     always_ff @(posedge clk) begin
       if (re) begin
@@ -79,7 +83,11 @@ module hsm_ram_1r1w #(
       end
     end
 
-    assign rdata = row_data[last_row][WIDTH-1:0];
+    if (ROWS > 1) begin : g_row_mux
+      assign rdata = row_data[last_row][WIDTH-1:0];
+    end else begin : g_no_row_mux
+      assign rdata = row_data[0][WIDTH-1:0];
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_rows
 

@@ -81,7 +81,11 @@ module hsm_ram_sp #(
       end
     end
 
-    assign rdata = row_data[read_row];
+    if (ROWS > 1) begin : g_row_mux
+      assign rdata = row_data[read_row];
+    end else begin : g_no_row_mux
+      assign rdata = row_data[0];
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_rows
       for (genvar s = 0; s < SLICES; s++) begin : g_slices
@@ -92,7 +96,11 @@ module hsm_ram_sp #(
 
         // A write leaves the slices it does not touch deselected
         assign slice_ce = ce && (row == r) && (read || we[s]);
-        assign slice_wdata = PAD_W'(wdata[s*SLICE_W+:SLICE_W]);
+        if (PAD_W > SLICE_W) begin : g_pad
+          assign slice_wdata = {{(PAD_W - SLICE_W) {1'b0}}, wdata[s*SLICE_W+:SLICE_W]};
+        end else begin : g_no_pad
+          assign slice_wdata = wdata[s*SLICE_W+:SLICE_W];
+        end
         assign row_data[r][s*SLICE_W+:SLICE_W] = slice_rdata[SLICE_W-1:0];
 
         for (genvar c = 0; c < COLS; c++) begin : g_cols
