@@ -1,0 +1,930 @@
+// ============================================================================
+// ingress_tb_pkg.sv : ingress reference model, stimulus and environment
+// ============================================================================
+
+package ingress_tb_pkg;
+
+  import hsm_pkg::*;
+
+  localparam int TABLE_ADDR_W = 8;
+  localparam int TABLE_DATA_W = 131;
+  localparam logic [64:0] FUTURE = 65'd1 << 30;
+
+  // Latency and limits of the ingress unit
+  localparam int LATENCY = 6;
+  localparam int HEARTBEAT_LATENCY = 4;
+  localparam int CSR_ACK_MAX = 5;
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+
+  // Checks run in order and the first failing one names the reason. The
+  // ordering timestamp falls back to the watermark when the message's own
+  // timestamp is invalid.
+  class ingress_model;
+
+    int unsigned            port;
+    bit              [63:0] watermark;
+    session_flags_t         flags            [256];
+    session_entry_t         entries          [256];
+    bit                     entry_known      [256];
+    port_entry_t            expected         [  $];
+    longint unsigned        entry_reads;
+    longint unsigned        messages;
+    longint unsigned        heartbeats;
+    longint unsigned        heartbeats_valid;
+    longint unsigned        raises;
+    longint unsigned        reasons          [ 32];
+
+    function new(int unsigned port_number);
+      port = port_number;
+      foreach (entry_known[i]) entry_known[i] = 1'b0;
+      reset();
+    endfunction
+
+    function void reset();
+      watermark = '0;
+      foreach (flags[i]) flags[i] = '0;
+      expected.delete();
+    endfunction
+
+    function void table_write(int addr, bit [TABLE_DATA_W-1:0] data);
+      flags[addr] = session_flags_t'(data[130:128]);
+      entries[addr] = session_entry_t'(data[127:0]);
+      entry_known[addr] = 1'b1;
+    endfunction
+
+    function bit timestamp_ok(bit [63:0] ts, bit [63:0] tod);
+      bit [64:0] limit;
+      limit = {1'b0, tod} + FUTURE;
+      return (ts >= watermark) && ({1'b0, ts} <= limit);
+    endfunction
+
+    function void raise(bit [63:0] frontier);
+      raises++;
+      if (frontier > watermark) watermark = frontier;
+    endfunction
+
+    function bit field_bad(msg_t m, session_entry_t e);
+      bit [11:0] target;
+      target = m.order_id[11:0];
+      case (m.msg_type)
+        4'd1: begin
+          if (m.quantity == 0) return 1;
+          if (m.display > m.quantity) return 1;
+          if (m.tif == 3) return 1;
+          if (m.market && m.post_only) return 1;
+          if ((m.tif == 1 || m.tif == 2) && m.display != 0) return 1;
+        end
+        4'd2, 4'd3: begin
+          if (m.order_id[31:26] != 0) return 1;
+        end
+        4'd6: begin
+          if (m.action == 3) return 1;
+          if (m.action == 1 && m.scope) return 1;
+          if (m.action == 2 && target[11:8] != port) return 1;
+        end
+        4'd4: begin
+          if (m.scope == 0 && target != m.session) return 1;
+          if (m.scope == 1 && target != e.firm) return 1;
+        end
+        default: ;
+      endcase
+      return 0;
+    endfunction
+
+    function bit privilege_missing(msg_t m, session_entry_t e);
+      if (m.msg_type == 4'd6 && !e.priv_control) return 1;
+      if (m.msg_type == 4'd4 && m.scope == 1 && !e.priv_firm) return 1;
+      return 0;
+    endfunction
+
+    // One beat in acceptance order, with tod and max_quantity as sampled
+    // in its accept cycle
+    function void take(msg_t m, bit [63:0] tod, bit [15:0] max_quantity);
+      bit                   ts_ok;
+      bit                   own;
+      bit                   has_entry;
+      session_flags_t       f;
+      session_entry_t       e;
+      bit             [4:0] reason;
+      port_entry_t          entry;
+      int                   local_index;
+
+      ts_ok = timestamp_ok(m.timestamp, tod);
+
+      if (m.msg_type == 4'd5) begin
+        heartbeats++;
+        if (ts_ok) begin
+          heartbeats_valid++;
+          watermark = m.timestamp;
+        end
+        return;
+      end
+
+      messages++;
+      own = m.session[11:8] == port;
+      local_index = m.session[7:0];
+      f = flags[local_index];
+      has_entry = own && f.configured;
+      e = '0;
+      if (has_entry) begin
+        entry_reads++;
+        if (!entry_known[local_index])
+          $error("model: configured session %0d without entry", local_index);
+        e = entries[local_index];
+      end
+
+      if (!(m.msg_type inside {4'd1, 4'd2, 4'd3, 4'd4, 4'd6})) reason = RSN_UNKNOWN_TYPE;
+      else if (!own) reason = RSN_WRONG_PORT;
+      else if (!f.configured) reason = RSN_SESSION_UNCONFIGURED;
+      else if (f.killed) reason = RSN_SESSION_KILLED;
+      else if (!f.enabled) reason = RSN_SESSION_DISABLED;
+      else if (m.timestamp < watermark) reason = RSN_TS_BEHIND;
+      else if ({1'b0, m.timestamp} > {1'b0, tod} + FUTURE) reason = RSN_TS_AHEAD;
+      else if (field_bad(m, e)) reason = RSN_BAD_FIELD;
+      else if (privilege_missing(m, e)) reason = RSN_NO_PRIVILEGE;
+      else if ((m.msg_type == 4'd1 || m.msg_type == 4'd3) && m.quantity > max_quantity)
+        reason = RSN_QTY_LIMIT;
+      else reason = RSN_NONE;
+
+      reasons[reason]++;
+
+      entry = '0;
+      entry.key_ts = ts_ok ? m.timestamp : watermark;
+      entry.injected = 1'b0;
+      entry.firm = e.firm;
+      entry.priv_firm = e.priv_firm;
+      entry.msg = m;
+      entry.msg.verdict = reason;
+      entry.msg.late = 1'b0;
+      expected.push_back(entry);
+
+      if (ts_ok) watermark = m.timestamp;
+    endfunction
+
+  endclass
+
+  // ==========================================================================
+  // Test settings
+  // ==========================================================================
+
+  class ingress_settings;
+    int cycles = 20000;
+    int gap_pct = 20;
+    int pop_pct = 60;
+    int stall_pct = 2;
+    int heartbeat_pct = 15;
+    int unknown_pct = 5;
+    int error_pct = 10;
+    int other_port_pct = 6;
+    int stray_session_pct = 8;
+    int csr_pct = 3;
+    int resets = 0;
+    int toggle_pct = 0;
+    int quantity_change_pct = 0;
+    bit burst = 0;
+    bit heartbeats_only = 0;
+    bit require_reasons = 0;
+    bit require_latency = 0;
+    bit require_full = 0;
+    int tod_region = 0;
+
+    function void read_plusargs();
+      burst = $test$plusargs("burst");
+      heartbeats_only = $test$plusargs("heartbeats_only");
+      require_reasons = $test$plusargs("require_reasons");
+      require_latency = $test$plusargs("require_latency");
+      require_full = $test$plusargs("require_full");
+      if (burst) begin
+        gap_pct   = 0;
+        pop_pct   = 100;
+        stall_pct = 0;
+        csr_pct   = 0;
+      end
+      void'($value$plusargs("cycles=%d", cycles));
+      void'($value$plusargs("gap=%d", gap_pct));
+      void'($value$plusargs("pop=%d", pop_pct));
+      void'($value$plusargs("stall=%d", stall_pct));
+      void'($value$plusargs("heartbeat=%d", heartbeat_pct));
+      void'($value$plusargs("unknown=%d", unknown_pct));
+      void'($value$plusargs("error=%d", error_pct));
+      void'($value$plusargs("csr=%d", csr_pct));
+      void'($value$plusargs("resets=%d", resets));
+      void'($value$plusargs("toggle=%d", toggle_pct));
+      void'($value$plusargs("quantity_change=%d", quantity_change_pct));
+      void'($value$plusargs("tod_region=%d", tod_region));
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Message stimulus
+  // ==========================================================================
+
+  class ingress_stimulus;
+
+    ingress_settings        settings;
+    int unsigned            port;
+    int                     pool       [16];
+    bit              [63:0] gateway_ts;
+    bit                     limit_used;
+
+    function new(ingress_settings test_settings, int unsigned port_number);
+      settings = test_settings;
+      port = port_number;
+      foreach (pool[i]) pool[i] = $urandom_range(255);
+    endfunction
+
+    function bit chance(int pct);
+      return $urandom_range(99) < pct;
+    endfunction
+
+    function bit [TABLE_DATA_W-1:0] random_table_word();
+      session_flags_t f;
+      session_entry_t e;
+      f.configured = chance(88);
+      f.enabled = chance(88);
+      f.killed = chance(8);
+      e = {$urandom, $urandom, $urandom, $urandom};
+      e.firm = 12'($urandom_range(3));
+      e.priv_control = chance(75);
+      e.priv_firm = chance(60);
+      return {f, e};
+    endfunction
+
+    function bit [63:0] next_timestamp(bit [63:0] tod, bit [63:0] hint_watermark);
+      int        r;
+      bit [63:0] margin;
+
+      // A beat may wait on the bus while the time of day moves on, so only
+      // at line rate without table traffic is the time of day at acceptance
+      // the one seen here.
+      margin = (settings.burst && settings.csr_pct == 0) ? 64'd0 : 64'd1 << 24;
+      r = $urandom_range(999);
+      if (gateway_ts + 64'd2000 < tod) gateway_ts = tod - 64'd2000;
+      if (r < 50) begin
+        return (hint_watermark > 64'd6000) ? hint_watermark - 64'($urandom_range(5000, 1)) : 64'd0;
+      end else if (r < 80) begin
+        return tod + 64'(FUTURE) + margin + 64'($urandom_range(3000, 1));
+      end else if (r < 95) begin
+        return tod + 64'(FUTURE) + margin + 64'd1;
+      end else if (r == 95 && !limit_used && $urandom_range(49) == 0) begin
+        // Once per test the gateway jumps to exactly the future limit, which
+        // is still valid, and stays there.
+        limit_used = 1'b1;
+        gateway_ts = tod + 64'(FUTURE);
+        return gateway_ts;
+      end else if (r < 130) begin
+        return hint_watermark;
+      end else if (r < 140) begin
+        return {$urandom, $urandom};
+      end
+      gateway_ts += 64'($urandom_range(4));
+      if (limit_used && gateway_ts > tod + 64'(FUTURE)) gateway_ts = tod + 64'(FUTURE);
+      return gateway_ts;
+    endfunction
+
+    function msg_t make(bit [63:0] tod, bit [63:0] hint_watermark, bit [15:0] max_quantity,
+                        ingress_model model);
+      msg_t m;
+      int   r;
+      int   local_index;
+      bit   err;
+
+      m = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      m.timestamp = next_timestamp(tod, hint_watermark);
+
+      // Type
+      r = $urandom_range(99);
+      if (settings.heartbeats_only || r < settings.heartbeat_pct) begin
+        m.msg_type = MSG_HEARTBEAT;
+        return m;
+      end
+      r = $urandom_range(99);
+      if (r < settings.unknown_pct) m.msg_type = chance(30) ? 4'd0 : 4'($urandom_range(15, 7));
+      else if (r < 40) m.msg_type = MSG_ADD;
+      else if (r < 55) m.msg_type = MSG_CANCEL;
+      else if (r < 70) m.msg_type = MSG_REPLACE;
+      else if (r < 85) m.msg_type = MSG_MASS_CANCEL;
+      else m.msg_type = MSG_CONTROL;
+
+      // Session
+      r = $urandom_range(99);
+      if (r < settings.other_port_pct) begin
+        m.session = {4'(port + $urandom_range(15, 1)), 8'($urandom)};
+      end else if (r < settings.other_port_pct + settings.stray_session_pct) begin
+        m.session = {4'(port), 8'($urandom)};
+      end else begin
+        m.session = {4'(port), 8'(pool[$urandom_range(15)])};
+      end
+      local_index = m.session[7:0];
+
+      // Fields made valid, then one broken now and then
+      err = chance(settings.error_pct);
+      case (m.msg_type)
+        MSG_ADD: begin
+          m.tif = 2'($urandom_range(2));
+          m.quantity = 16'($urandom_range(65535, 1));
+          if (chance(50)) m.quantity = 16'($urandom_range(int'(max_quantity) + 2, 1));
+          m.display = (m.tif == TIF_REST && chance(30)) ? 16'($urandom_range(m.quantity)) : 16'd0;
+          if (m.market) m.post_only = 1'b0;
+          if (err) begin
+            case ($urandom_range(
+                4
+            ))
+              0: m.quantity = 0;
+              1: m.display = m.quantity + 16'd1;
+              2: m.tif = 2'd3;
+              3: {m.market, m.post_only} = 2'b11;
+              default: begin
+                m.tif = 2'($urandom_range(2, 1));
+                m.display = 16'($urandom_range(65535, 1));
+              end
+            endcase
+          end
+        end
+        MSG_CANCEL, MSG_REPLACE: begin
+          m.order_id[31:26] = err ? 6'($urandom_range(63, 1)) : 6'd0;
+        end
+        MSG_CONTROL: begin
+          m.action = 2'($urandom_range(2));
+          if (m.action == CTL_KILL_SESSION) m.order_id[11:0] = {4'(port), 8'($urandom)};
+          if (!err && m.action == CTL_SET_REFERENCE) m.scope = 1'b0;
+          if (err) begin
+            if (chance(33)) m.action = 2'd3;
+            else if (chance(50)) begin
+              m.action = CTL_SET_REFERENCE;
+              m.scope  = 1'b1;
+            end else begin
+              m.action = CTL_KILL_SESSION;
+              m.order_id[11:8] = 4'(port + $urandom_range(15, 1));
+            end
+          end
+        end
+        MSG_MASS_CANCEL: begin
+          if (m.scope == SCOPE_SESSION) m.order_id[11:0] = m.session;
+          else if (model.entry_known[local_index])
+            m.order_id[11:0] = model.entries[local_index].firm;
+          else m.order_id[11:0] = 12'($urandom_range(3));
+          if (err) m.order_id[11:0] = m.order_id[11:0] ^ 12'($urandom_range(4095, 1));
+        end
+        default: ;
+      endcase
+      return m;
+    endfunction
+
+  endclass
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  typedef enum int {
+    EVENT_NONE,
+    EVENT_BEAT,
+    EVENT_RAISE
+  } event_e;
+
+  class ingress_env;
+
+    virtual ingress_tb_if tb;
+    virtual hsm_axis_if axis;
+    virtual hsm_port_if port_vif;
+    virtual hsm_cfg_if cfg;
+    virtual hsm_table_if #(
+        .ADDR_W(TABLE_ADDR_W),
+        .DATA_W(TABLE_DATA_W)
+    ) table_vif;
+
+    ingress_settings settings;
+    ingress_model model;
+    ingress_stimulus stimulus;
+    int unsigned port;
+
+    longint cycle;
+    int errors;
+
+    // Pending event, evaluated the cycle after it was taken
+    event_e pending;
+    msg_t pending_msg;
+    bit [63:0] pending_tod;
+    bit [15:0] pending_max_quantity;
+    bit [63:0] pending_frontier;
+
+    // Previous cycle samples
+    bit last_rst_n;
+    bit last_enable;
+    bit last_idle;
+    bit [63:0] last_watermark;
+    longint last_pop_cycle;
+
+    // Source
+    bit source_valid;
+    msg_t source_msg;
+    bit source_taken;
+    bit traffic_on;
+
+    // Sink
+    int stall_left;
+
+    // Table requests
+    typedef struct {
+      bit write;
+      int addr;
+      bit [TABLE_DATA_W-1:0] data;
+    } table_op_t;
+    table_op_t              table_queue            [$];
+    bit                     table_busy;
+    table_op_t              table_op;
+    longint                 table_start;
+    bit                     table_done;
+    longint unsigned        table_acks;
+    longint unsigned        table_reads_checked;
+    bit                     ram_count_exact;
+
+    // Mode changes
+    int                     reset_left;
+    longint                 reset_cycles           [$];
+    int                     disable_left;
+    bit              [63:0] tod;
+    bit              [15:0] max_quantity;
+
+    // Results
+    longint unsigned        pops;
+    longint unsigned        accepted;
+    longint unsigned        latency_probes;
+    longint                 probe_cycle;
+    longint                 heartbeat_probe_cycle;
+    bit              [63:0] heartbeat_probe_ts;
+    bit              [63:0] heartbeat_probe_before;
+    longint unsigned        heartbeat_probes;
+    longint unsigned        resets_done;
+    longint unsigned        tready_low_full;
+    longint unsigned        offers_after_reset;
+
+    function new(int unsigned port_number, ingress_settings test_settings);
+      port = port_number;
+      settings = test_settings;
+      model = new(port);
+      stimulus = new(settings, port);
+      errors = 0;
+      cycle = 0;
+      pending = EVENT_NONE;
+      probe_cycle = -1;
+      heartbeat_probe_cycle = -1;
+      ram_count_exact = 1'b1;
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("cycle %0d: %s", cycle, text);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Start-up values
+    // ------------------------------------------------------------------------
+
+    function void setup();
+      case (settings.tod_region)
+        1: tod = 64'h0000_0000_ffff_f000;
+        2: tod = 64'hffff_ffff_c000_0000 - 64'd3000;
+        default: tod = {8'h00, 24'($urandom), $urandom};
+      endcase
+      stimulus.gateway_ts = tod;
+      max_quantity = chance(50) ? 16'hffff : 16'($urandom_range(65535, 1000));
+      for (int i = 0; i < settings.resets; i++) begin
+        reset_cycles.push_back(longint'($urandom_range(settings.cycles - 200, 300)));
+      end
+      reset_cycles.sort();
+      queue_pool_writes();
+    endfunction
+
+    function bit chance(int pct);
+      return $urandom_range(99) < pct;
+    endfunction
+
+    function void queue_pool_writes();
+      table_op_t op;
+      foreach (stimulus.pool[i]) begin
+        op.write = 1'b1;
+        op.addr  = stimulus.pool[i];
+        op.data  = stimulus.random_table_word();
+        table_queue.push_back(op);
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Sample at the clock edge
+    // ------------------------------------------------------------------------
+
+    task automatic sample ();
+      bit                 rst_n;
+      bit                 enable;
+      bit                 idle;
+      bit                 head_valid;
+      port_entry_t        head;
+      port_entry_t        want;
+      bit          [63:0] watermark;
+
+      rst_n = tb.rst_n;
+      enable = cfg.port_enable[port];
+      idle = tb.idle;
+      head_valid = port_vif.head_valid;
+      head = port_vif.head;
+      watermark = port_vif.watermark;
+
+      if (!rst_n) begin
+        if (axis.tready !== 1'b0) fail("TREADY not low in reset");
+        if (last_rst_n) resets_done++;
+        model.reset();
+        pending = EVENT_NONE;
+        probe_cycle = -1;
+        heartbeat_probe_cycle = -1;
+        // A request cut by reset may or may not have reached the RAM
+        if (table_busy) begin
+          if (table_op.write) model.entry_known[table_op.addr] = 1'b0;
+          ram_count_exact = 1'b0;
+        end
+        table_busy  = 1'b0;
+        last_rst_n  = 1'b0;
+        last_enable = enable;
+        return;
+      end
+
+      // Table access finished this cycle
+      if (table_vif.ack) begin
+        if (!table_busy) fail("table ack without a request");
+        else begin
+          table_acks++;
+          if (cycle - table_start > CSR_ACK_MAX) begin
+            fail($sformatf("table ack %0d cycles after the request", cycle - table_start));
+          end
+          if (table_op.write) begin
+            model.table_write(table_op.addr, table_op.data);
+          end else begin
+            check_table_read(table_op.addr, table_vif.rdata);
+          end
+        end
+        table_busy = 1'b0;
+        table_done = 1'b1;
+      end
+
+      // Beat or raise taken in the previous cycle
+      case (pending)
+        EVENT_BEAT: model.take(pending_msg, pending_tod, pending_max_quantity);
+        EVENT_RAISE: model.raise(pending_frontier);
+        default: ;
+      endcase
+      pending = EVENT_NONE;
+
+      // Watermark latency of a valid heartbeat taken into an empty port
+      if (heartbeat_probe_cycle >= 0) begin
+        if (cycle == heartbeat_probe_cycle + 1 && model.watermark != heartbeat_probe_ts) begin
+          heartbeat_probe_cycle = -1;
+        end else if (cycle < heartbeat_probe_cycle + HEARTBEAT_LATENCY
+                     && watermark != heartbeat_probe_before) begin
+          fail("watermark output moved early after a heartbeat");
+          heartbeat_probe_cycle = -1;
+        end else if (cycle == heartbeat_probe_cycle + HEARTBEAT_LATENCY) begin
+          if (watermark != heartbeat_probe_ts) begin
+            fail($sformatf(
+                 "watermark output %0h %0d cycles after heartbeat %0h",
+                 watermark,
+                 HEARTBEAT_LATENCY,
+                 heartbeat_probe_ts
+                 ));
+          end else heartbeat_probes++;
+          heartbeat_probe_cycle = -1;
+        end
+      end
+
+      // Watermark output against the model
+      if (last_rst_n && watermark < last_watermark) fail("watermark output decreased");
+      if (watermark > model.watermark) begin
+        fail($sformatf("watermark output %0h above the model's %0h", watermark, model.watermark));
+      end
+      if (model.expected.size() != 0 && watermark > model.expected[0].key_ts) begin
+        fail($sformatf(
+             "watermark output %0h above unreleased key %0h", watermark, model.expected[0].key_ts));
+      end
+      if (idle && last_idle && last_rst_n && watermark != model.watermark) begin
+        fail($sformatf("idle watermark %0h, model %0h", watermark, model.watermark));
+      end
+      if (idle && model.expected.size() != 0) fail("idle with expected messages");
+      if (port_vif.active !== (enable || !idle)) fail("active wrong");
+      if (tb.kill_ack !== 1'b0) fail("kill_ack raised though no kill is injected");
+
+      // Head taken by the sequencer side
+      if (port_vif.pop) begin
+        if (!head_valid) fail("testbench popped without a head");
+        else if (model.expected.size() == 0) fail("FIFO head with nothing expected");
+        else begin
+          want = model.expected.pop_front();
+          if (head !== want) begin
+            fail($sformatf(
+                 "head mismatch\n  got  key %0h firm %0h pf %0b msg %h\n  want key %0h firm %0h pf %0b msg %h",
+                 head.key_ts,
+                 head.firm,
+                 head.priv_firm,
+                 head.msg,
+                 want.key_ts,
+                 want.firm,
+                 want.priv_firm,
+                 want.msg
+                 ));
+          end
+          pops++;
+          last_pop_cycle = cycle;
+        end
+      end
+
+      // Latency of a beat taken into an empty port
+      if (probe_cycle >= 0) begin
+        if (cycle < probe_cycle + LATENCY && head_valid) begin
+          fail($sformatf("head after %0d cycles, expected %0d", cycle - probe_cycle, LATENCY));
+          probe_cycle = -1;
+        end else if (cycle == probe_cycle + LATENCY) begin
+          if (!head_valid) fail($sformatf("no head %0d cycles after the beat", LATENCY));
+          else latency_probes++;
+          probe_cycle = -1;
+        end
+      end
+
+      // Handshake in this cycle
+      if (axis.tready && !enable) fail("TREADY high while disabled");
+      if (!last_rst_n && resets_done != 0 && axis.tvalid) offers_after_reset++;
+      source_taken = axis.tvalid && axis.tready;
+      if (source_taken) begin
+        accepted++;
+        pending = EVENT_BEAT;
+        pending_msg = msg_t'(axis.tdata);
+        pending_tod = tb.tod;
+        pending_max_quantity = cfg.max_quantity;
+        if (idle && probe_cycle < 0 && pending_msg.msg_type != MSG_HEARTBEAT) probe_cycle = cycle;
+        if (idle && heartbeat_probe_cycle < 0 && pending_msg.msg_type == MSG_HEARTBEAT
+            && watermark == model.watermark && pending_msg.timestamp != watermark) begin
+          heartbeat_probe_cycle = cycle;
+          heartbeat_probe_ts = pending_msg.timestamp;
+          heartbeat_probe_before = watermark;
+        end
+      end
+      if (enable && !(last_enable && last_rst_n)) begin
+        if (source_taken) fail("beat taken in the enable rise cycle");
+        pending = EVENT_RAISE;
+        pending_frontier = port_vif.frontier_ts;
+      end
+
+      // Line rate
+      if (settings.burst && axis.tvalid && !axis.tready && enable && last_enable && last_rst_n
+          && !table_busy && model.expected.size() < 200) begin
+        fail("beat refused at line rate");
+      end
+      if (axis.tvalid && !axis.tready && enable && last_enable && model.expected.size() >= 200) begin
+        tready_low_full++;
+      end
+
+      last_rst_n = 1'b1;
+      last_enable = enable;
+      last_idle = idle;
+      last_watermark = watermark;
+    endtask
+
+    function void check_table_read(int addr, bit [TABLE_DATA_W-1:0] data);
+      session_flags_t got_flags;
+      got_flags = session_flags_t'(data[130:128]);
+      if (got_flags !== model.flags[addr]) begin
+        fail($sformatf("table read %0d flags %b, model %b", addr, got_flags, model.flags[addr]));
+      end
+      if (model.entry_known[addr]) begin
+        table_reads_checked++;
+        if (data[127:0] !== model.entries[addr]) begin
+          fail($sformatf("table read %0d entry %h, model %h", addr, data[127:0], model.entries[addr]
+               ));
+        end
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Drive between clock edges
+    // ------------------------------------------------------------------------
+
+    task automatic drive(bit draining);
+      table_op_t op;
+
+      // Reset in mid-traffic
+      if (reset_left > 0) begin
+        reset_left--;
+      end else if (!draining && reset_cycles.size() != 0 && cycle >= reset_cycles[0]) begin
+        void'(reset_cycles.pop_front());
+        reset_left = $urandom_range(4, 1);
+      end
+      tb.rst_n <= (reset_left == 0);
+      if (reset_left == 1) queue_pool_writes();
+
+      // Time of day and settings
+      tod += 64'($urandom_range(3));
+      tb.tod <= tod;
+      if (!draining && chance(settings.quantity_change_pct)) begin
+        max_quantity = chance(50) ? 16'hffff : 16'($urandom_range(65535, 1));
+      end
+      cfg.max_quantity <= max_quantity;
+      cfg.kill_req <= 16'($urandom);
+
+      // Port enable and release frontier
+      if (disable_left > 0) begin
+        disable_left--;
+      end else if (!draining && chance(settings.toggle_pct) && $urandom_range(9) == 0) begin
+        disable_left = $urandom_range(300, 1);
+      end
+      cfg.port_enable <= (disable_left == 0) ? (16'd1 << port) : 16'd0;
+      case ($urandom_range(
+          3
+      ))
+        0: port_vif.frontier_ts <= model.watermark + 64'($urandom_range(50));
+        1:
+        port_vif.frontier_ts <= model.watermark - 64'($urandom_range(
+            int'(model.watermark > 5000) * 5000
+        ));
+        default: port_vif.frontier_ts <= tod - 64'($urandom_range(4000));
+      endcase
+
+      // Source
+      if (source_taken) source_valid = 1'b0;
+      source_taken = 1'b0;
+      // A beat stays on offer through reset and into its first cycle out
+      if (!source_valid && !draining && (reset_left != 0 || (traffic_on && !chance(
+              settings.gap_pct
+          )))) begin
+        new_beat();
+      end
+      axis.tvalid <= source_valid;
+      axis.tdata  <= source_msg;
+      axis.tlast  <= 1'($urandom_range(1));
+
+      // Sink
+      if (stall_left > 0) stall_left--;
+      else if (!draining && chance(settings.stall_pct) && $urandom_range(9) == 0) begin
+        stall_left = $urandom_range(1000, 20);
+      end
+      port_vif.pop <= port_vif.head_valid && (draining || (stall_left == 0 && chance(
+          settings.pop_pct
+      )));
+
+      // Table requests
+      if (table_done) begin
+        table_done = 1'b0;
+        table_vif.req <= 1'b0;
+      end
+      if (!table_busy && tb.rst_n && reset_left == 0) begin
+        if (table_queue.size() != 0) begin
+          start_table(table_queue.pop_front());
+        end else if (!draining && chance(settings.csr_pct)) begin
+          op.write = chance(60);
+          op.addr  = chance(80) ? stimulus.pool[$urandom_range(15)] : $urandom_range(255);
+          op.data  = stimulus.random_table_word();
+          start_table(op);
+        end
+      end
+      if (reset_left != 0) table_vif.req <= 1'b0;
+    endtask
+
+    task automatic start_table(table_op_t op);
+      table_op = op;
+      table_busy = 1'b1;
+      table_start = cycle + 1;
+      table_vif.req <= 1'b1;
+      table_vif.write <= op.write;
+      table_vif.addr <= op.addr[7:0];
+      table_vif.wdata <= op.write ? op.data : TABLE_DATA_W'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    endtask
+
+    function void new_beat();
+      source_valid = 1'b1;
+      source_msg   = stimulus.make(tod, model.watermark, max_quantity, model);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Test body
+    // ------------------------------------------------------------------------
+
+    task automatic run();
+      longint limit;
+      int     quiet;
+
+      setup();
+      tb.rst_n <= 1'b0;
+      tb.tod <= tod;
+      axis.tvalid <= 1'b0;
+      axis.tdata <= '0;
+      axis.tlast <= 1'b0;
+      port_vif.pop <= 1'b0;
+      port_vif.frontier_ts <= '0;
+      cfg.run <= 1'b1;
+      cfg.port_enable <= 16'd1 << port;
+      cfg.max_quantity <= max_quantity;
+      cfg.kill_req <= '0;
+      cfg.kill_session <= '0;
+      table_vif.req <= 1'b0;
+      table_vif.write <= 1'b0;
+      table_vif.addr <= '0;
+      table_vif.wdata <= '0;
+      last_rst_n = 1'b0;
+      repeat (4) @(posedge tb.clk);
+      @(negedge tb.clk);
+      tb.rst_n <= 1'b1;
+
+      // Traffic, started once the session pool is loaded
+      limit = settings.cycles;
+      while (cycle < limit) begin
+        @(posedge tb.clk);
+        cycle++;
+        sample ();
+        @(negedge tb.clk);
+        if (!traffic_on && table_queue.size() == 0 && !table_busy) traffic_on = 1'b1;
+        drive(1'b0);
+        if (cycle - last_pop_cycle > 5000 && model.expected.size() != 0) begin
+          $fatal(1, "watchdog: no FIFO head taken for 5000 cycles");
+        end
+      end
+
+      // Drain until the port is idle and nothing is expected
+      quiet = 0;
+      limit = cycle + 20000;
+      while (quiet < 20) begin
+        @(posedge tb.clk);
+        cycle++;
+        sample ();
+        @(negedge tb.clk);
+        drive(1'b1);
+        if (tb.idle && model.expected.size() == 0 && !table_busy && reset_left == 0) quiet++;
+        else quiet = 0;
+        if (cycle > limit) $fatal(1, "watchdog: port did not drain");
+      end
+
+      finish();
+    endtask
+
+    function void finish();
+      longint unsigned session_ram;
+      longint unsigned fifo_ram;
+
+      session_ram = hsm_ram_stats_pkg::total("u_session_ram");
+      fifo_ram = hsm_ram_stats_pkg::total("u_fifo");
+
+      if (port_vif.watermark != model.watermark) fail("final watermark differs from the model");
+      if (ram_count_exact && session_ram != model.entry_reads + table_acks) begin
+        fail($sformatf(
+             "session RAM accesses %0d, expected %0d reads and %0d table accesses",
+             session_ram,
+             model.entry_reads,
+             table_acks
+             ));
+      end
+      if (settings.heartbeats_only) begin
+        if (fifo_ram != 0) fail("port FIFO RAM enabled with heartbeats only");
+        if (session_ram != table_acks) fail("session RAM enabled by heartbeats");
+        if (model.heartbeats_valid == 0) fail("no valid heartbeat seen");
+      end
+      if (settings.require_reasons) begin
+        foreach (model.reasons[r]) begin
+          if (r inside {RSN_NONE, RSN_UNKNOWN_TYPE, RSN_WRONG_PORT, RSN_SESSION_UNCONFIGURED,
+                        RSN_SESSION_DISABLED, RSN_SESSION_KILLED, RSN_NO_PRIVILEGE, RSN_BAD_FIELD,
+                        RSN_TS_BEHIND, RSN_TS_AHEAD, RSN_QTY_LIMIT} && model.reasons[r] == 0) begin
+            fail($sformatf("verdict %0d never produced", r));
+          end
+        end
+      end
+      if (settings.resets != 0 && resets_done < settings.resets)
+        fail("fewer resets than asked for");
+      if (settings.resets != 0 && offers_after_reset < resets_done) begin
+        fail("a reset ended without a beat on offer");
+      end
+      if (settings.require_latency && (latency_probes == 0 || heartbeat_probes == 0)) begin
+        fail("latency never measured");
+      end
+      if (settings.require_full && tready_low_full == 0) fail("port FIFO never filled");
+      if (pops == 0 && !settings.heartbeats_only) fail("no message reached the FIFO head");
+
+      $display(
+          "ingress: %0d cycles, %0d beats, %0d messages, %0d heartbeats (%0d valid), %0d heads",
+          cycle, accepted, model.messages, model.heartbeats, model.heartbeats_valid, pops);
+      $display("ingress: %0d table accesses (%0d entry reads checked), %0d resets, %0d raises",
+               table_acks, table_reads_checked, resets_done, model.raises);
+      $display("ingress: %0d beats offered in the first cycle after a reset", offers_after_reset);
+      $display("ingress: %0d latency probes, %0d heartbeat probes, %0d full-FIFO refusals",
+               latency_probes, heartbeat_probes, tready_low_full);
+      $display("ingress: session RAM %0d accesses, FIFO RAM %0d accesses", session_ram, fifo_ram);
+      $display("ingress: verdicts none %0d unknown %0d port %0d unconf %0d disabled %0d killed %0d",
+               model.reasons[0], model.reasons[1], model.reasons[2], model.reasons[3],
+               model.reasons[4], model.reasons[5]);
+      $display("ingress: verdicts privilege %0d field %0d behind %0d ahead %0d quantity %0d",
+               model.reasons[6], model.reasons[7], model.reasons[9], model.reasons[10],
+               model.reasons[11]);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", errors);
+    endfunction
+
+  endclass
+
+endpackage

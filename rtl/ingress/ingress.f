@@ -1,0 +1,1 @@
+rtl/ingress/hsm_ingress.sv

@@ -1,0 +1,2 @@
+rtl/ingress/hsm_ingress_chk.sv
+rtl/ingress/hsm_ingress_bind.sv
