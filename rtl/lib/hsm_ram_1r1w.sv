@@ -51,7 +51,6 @@ module hsm_ram_1r1w #(
     logic [MACRO_ADDR_W-1:0] macro_waddr;
     logic [ROW_W-1:0] read_row;
     logic [ROW_W-1:0] write_row;
-    logic [ROW_W-1:0] last_row;
     logic [PAD_W-1:0] pad_wdata;
     logic [PAD_W-1:0] row_data[ROWS];
 
@@ -77,16 +76,27 @@ module hsm_ram_1r1w #(
       assign pad_wdata = wdata;
     end
 
-    always_ff @(posedge clk) begin
-      if (re) begin
-        last_row <= read_row;
-      end
-    end
-
     if (ROWS > 1) begin : g_row_mux
+
+      logic [ROW_W-1:0] last_row;
+
+      always_ff @(posedge clk) begin
+        if (re) begin
+          last_row <= read_row;
+        end
+      end
+
       assign rdata = row_data[last_row][WIDTH-1:0];
+
     end else begin : g_no_row_mux
       assign rdata = row_data[0][WIDTH-1:0];
+    end
+
+    if (PAD_W > WIDTH) begin : g_pad_unused
+      logic [ROWS-1:0] unused_pad;
+      for (genvar r = 0; r < ROWS; r++) begin : g_rows
+        assign unused_pad[r] = ^row_data[r][PAD_W-1:WIDTH];
+      end
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_rows

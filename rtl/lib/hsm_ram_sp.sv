@@ -59,7 +59,6 @@ module hsm_ram_sp #(
 
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [ROW_W-1:0] row;
-    logic [ROW_W-1:0] read_row;
     logic [WIDTH-1:0] row_data[ROWS];
 
     if (ROWS > 1) begin : g_row
@@ -75,14 +74,18 @@ module hsm_ram_sp #(
     end
 
     // Row of the last read selects the output
-    always_ff @(posedge clk) begin
-      if (read) begin
-        read_row <= row;
-      end
-    end
-
     if (ROWS > 1) begin : g_row_mux
+
+      logic [ROW_W-1:0] read_row;
+
+      always_ff @(posedge clk) begin
+        if (read) begin
+          read_row <= row;
+        end
+      end
+
       assign rdata = row_data[read_row];
+
     end else begin : g_no_row_mux
       assign rdata = row_data[0];
     end
@@ -102,6 +105,11 @@ module hsm_ram_sp #(
           assign slice_wdata = wdata[s*SLICE_W+:SLICE_W];
         end
         assign row_data[r][s*SLICE_W+:SLICE_W] = slice_rdata[SLICE_W-1:0];
+
+        if (PAD_W > SLICE_W) begin : g_pad_unused
+          logic unused_pad;
+          assign unused_pad = ^slice_rdata[PAD_W-1:SLICE_W];
+        end
 
         for (genvar c = 0; c < COLS; c++) begin : g_cols
           if (SHALLOW) begin : g_256x32
