@@ -1,0 +1,257 @@
+==================
+Instrument Router
+==================
+
+1 Design
+========
+
+The router (``hsm_router``) takes each sequenced message from the
+sequencer, checks it against the instrument table and writes the
+resulting work for the output merger and the lanes. Every message gives
+exactly one order FIFO entry, the events of the direct path and the
+commands of each lane it names. All of it is written in the merger's drain
+order before the next message is issued.
+
+The instrument table holds 1,024 entries. Lane, lane-local index, band base
+and reference price sit in one single-port RAM of 1,024 words of 74 bits.
+The configured flag and the phase of every instrument sit in flops. The
+configured flags reset to zero, so the table must be loaded again after
+reset. The phases are qualified by the configured flags and are not reset.
+Keeping the phase in flops lets a phase change, and the end of an
+all-instruments walk, update the table without a RAM write.
+
+2 Ports
+=======
+
+The following table gives the ports.
+
+.. table:: Router ports
+
+   ============== ================= ==================================================
+   Port           Modport           Use
+   ============== ================= ==================================================
+   clk, rst_n     input             Clock and synchronous active-low reset
+   in             hsm_seq_if        Sequenced messages. router_ready is low when the
+                  .router           input FIFO is full
+   lanes[n]       hsm_lane_cmd_if   Commands to lane n and writes of its table copy
+                  .router
+   order          hsm_order_if      One order entry per message to the merger
+                  .router
+   direct         hsm_event_if      Events of the direct path
+                  .source
+   instr_table    hsm_table_if      Table window from the register block
+                  .unit             (ADDR_W 10, DATA_W 77)
+   cfg            hsm_cfg_if        lane_enable in, router_idle out
+                  .router
+   ============== ================= ==================================================
+
+The parameters are NUM_LANES (1 to 4) and LANE_INSTRUMENTS (at most 256).
+Lanes at or above NUM_LANES never receive a command, whatever
+LANE_ENABLE holds.
+
+3 Pipeline
+==========
+
+A message passes through the stages in the following table. Each stage
+holds one message.
+
+.. table:: Pipeline stages
+
+   ======== ====================================================================
+   Stage    Work
+   ======== ====================================================================
+   Input    Two-entry FIFO. A message enters when the sequencer fires.
+   Read     Table RAM read, configured flag and phase read from the flops
+   Band     RAM word registered, price minus base in 33 bits
+   Issue    Checks, then the order entry and one event or command per cycle
+            into the output registers
+   Output   One register per stream (order, direct, each lane), held until
+            taken
+   ======== ====================================================================
+
+The issue stage takes a new message every second cycle, so the router
+sustains one message per two cycles when every output is ready. From the
+cycle a message is released to the first cycle its first output is valid
+takes 5 cycles. A message that needs no table (cancel, mass cancel, kill,
+a reject from ingress) passes the same stages without a RAM access.
+
+A set-phase or set-reference message holds the following messages in the
+input FIFO until it has updated the table, so every message reads the
+table as its predecessors in sequence order left it.
+
+4 Routing Rules
+===============
+
+A message with a nonzero verdict is rejected on the direct path with that
+verdict as its reason. For the other messages, the checks of the following
+table are made in the order given and the first failing one is the reason
+of a direct REJECT event. A lane is usable when it is below NUM_LANES and
+its LANE_ENABLE bit is set.
+
+.. table:: Checks and results
+
+   ==================== ============================================ ===================================
+   Message              Checks in order (reason)                     Result when accepted
+   ==================== ============================================ ===================================
+   Add                  configured (UNKNOWN_INSTRUMENT); table lane  ADD to the table lane
+                        usable (LANE_DISABLED); phase not CLOSED,
+                        and in PREOPEN or HALTED neither IOC, FOK
+                        nor post-only (PHASE); limit price in the
+                        band (OUT_OF_BAND)
+   Cancel               order ID lane usable (UNKNOWN_ORDER)         CANCEL to the order ID lane
+   Replace              configured (UNKNOWN_INSTRUMENT); table lane  REPLACE to the table lane
+                        usable (LANE_DISABLED); table lane equal to
+                        the order ID lane (INSTRUMENT_MISMATCH);
+                        phase not CLOSED (PHASE); new price in the
+                        band (OUT_OF_BAND)
+   Mass cancel          none                                         MASS_ACK, then MASS_CANCEL to every
+                                                                     usable lane
+   Set phase, one       configured (UNKNOWN_INSTRUMENT)              CONTROL_ACK and PHASE, then END to
+                                                                     every usable lane, or UNCROSS to
+                                                                     the owning lane when the phase
+                                                                     enters OPEN from another phase
+   Set phase, all       none                                         Walk, see section 6
+   Set reference        configured (UNKNOWN_INSTRUMENT)              CONTROL_ACK and REFERENCE, no lane
+   Kill                 none                                         CONTROL_ACK, then MASS_CANCEL with
+                                                                     kill set and session scope to
+                                                                     every usable lane
+   Control, action 3    always fails (BAD_FIELD)
+   Other types          always fails (UNKNOWN_TYPE)
+   ==================== ============================================ ===================================
+
+The level of a limit price is ``price - base``, computed on signed 32-bit
+values without wrap, and the price is in the band when the level is 0 to
+255. A market add takes level 255 for a buy and 0 for a sell and has no
+band check. The scope bit is ignored for set reference. The last two rows
+cannot occur behind a working ingress unit and are there to keep the
+router total.
+
+The order entry carries the sequence number and late flag of the message,
+``direct`` set when the direct path has events and ``lanes`` set for every
+lane that gets commands.
+
+5 Output Contents
+=================
+
+Fields not named in the following tables are zero. Every lane command
+carries ``last`` set except the UNCROSS commands of a walk. The
+``match`` bit is set when the instrument's phase is OPEN.
+
+.. table:: Lane command fields
+
+   ============== ==============================================================================
+   Command        Fields
+   ============== ==============================================================================
+   ADD            local_instr, instrument, base, ref_price, side, market, tif, post_only, stp,
+                  level, quantity, display, session, firm, priv_firm, client_id, match
+   CANCEL         instrument (from the message), order_id, session, firm, priv_firm, client_id
+   REPLACE        local_instr, instrument, base, ref_price, post_only, stp, level, quantity,
+                  order_id, session, firm, priv_firm, client_id, match
+   MASS_CANCEL    mass_scope, mass_target (order_id[11:0] of the message), kill, session, firm,
+                  priv_firm, client_id
+   UNCROSS        local_instr, instrument, base, ref_price, match set
+   END            last only
+   ============== ==============================================================================
+
+.. table:: Direct event fields
+
+   ============== ==============================================================================
+   Event          Fields
+   ============== ==============================================================================
+   REJECT         reason, side, instrument, session, order_id (bits 25:0 of the message field),
+                  quantity, client_id
+   CONTROL_ACK    session, instrument, client_id
+   MASS_ACK       session, client_id
+   PHASE          instrument, phase (the new phase)
+   REFERENCE      instrument, price (the new reference price)
+   ============== ==============================================================================
+
+6 Drain Order and Flow Control
+==============================
+
+The merger drains the direct path first and then the lanes of the entry in
+ascending order, each up to its end mark. The router writes in the same
+order. The order entry is loaded no later than the first event or command
+of its message. An event or command is loaded into its output register
+only when every other event and command register is empty or handing over
+in the same cycle, so at most one source is offered at any time and each
+source has been given its end mark before the next one starts. Writing two
+sources of one message piecewise would deadlock, because the merger waits
+for the end mark of one source while the router waits for room on another.
+
+Every output holds its valid and data until ready. Nothing is dropped.
+
+7 All-Instruments Walk
+======================
+
+A set-phase message with the scope bit set walks the table and stalls the
+router meanwhile. The walk runs in three parts.
+
+1. Direct pass. Indices 0 to 1,023 are scanned in the flops, one per
+   cycle. The CONTROL_ACK event comes first, followed by one PHASE event per
+   configured instrument whose phase changes, in ascending order. One event
+   is held back until the next is found, so the last one carries ``last``.
+2. Lane passes, one per usable lane in ascending order. When the new phase
+   is OPEN, indices are scanned again and every configured instrument that
+   is not yet OPEN is read from the RAM. Those on the lane of the pass give
+   an UNCROSS command. Each pass ends with END. When the new phase is not
+   OPEN, a pass is only the END command.
+3. Commit. The new phase is written to every configured instrument in one
+   cycle.
+
+A walk takes about 1,025 cycles for the direct pass, plus, when the new
+phase is OPEN, 1,025 cycles and two more per instrument entering OPEN for
+each usable lane, plus the cycles lost to backpressure.
+
+8 Table Window
+==============
+
+The register block reaches the table through ``instr_table``. A request
+gets the RAM in the first cycle that no pipeline stage still needs the read
+data of the RAM, ahead of the pipeline, and ``ack`` follows one cycle
+later. A read returns ``{configured, phase, ref_price, base, local_index,
+lane}``. A write sets the configured flag and the phase and writes the RAM
+word. It also pulses ``cfg_write`` on the lane named by the entry, when that
+lane is below NUM_LANES, with the local index, the instrument and the base,
+one cycle after the RAM write. The register block allows writes only while
+the engine is stopped, so a write never meets a message in flight.
+
+``router_idle`` is high when the input FIFO, every stage and every output
+register are empty.
+
+9 Verification
+==============
+
+The unit testbench (``dv/unit/router``) drives random sequenced messages of
+every type and verdict against a randomly loaded table, with random
+backpressure on the order, direct and lane streams and on the journal side
+of the release handshake. A model written from the rules above predicts
+every order entry, direct event and lane command, which are compared field
+by field, together with the lane table-copy writes and the order in which
+the items leave. A bound checker (``hsm_router_chk``) asserts output
+stability, one offered source at a time, one order entry per message in
+release order and a closed source for every entry. The following table
+gives the tests.
+
+.. table:: Router tests
+
+   ===================== ====================================================================
+   Test                  Content
+   ===================== ====================================================================
+   router_random         3,000 messages in three segments, each with a new LANE_ENABLE and
+                         table load, window reads during traffic, table read back at the end
+                         of each segment
+   router_walk           All-instruments walks to OPEN, PREOPEN, HALTED and CLOSED over 700
+                         instruments, with 35% ready on every output, lanes 1 and 2 only,
+                         and no lane
+   router_mass_disabled  Mass cancels and kills with lane 2 disabled
+   router_reset          Reset in mid-traffic twice, and a message in the first cycle after
+                         reset
+   router_rate           Release-to-output latency and the sustained rate of adds, cancels
+                         and replaces
+   router_one_lane       The random, walk and reset tests with NUM_LANES 1 and
+                         LANE_INSTRUMENTS 64
+   ===================== ====================================================================
+
+All tests pass on seeds 1 to 4. The rate test measures 5 cycles of latency
+and 1,999 messages in 3,994 cycles.

@@ -1,0 +1,850 @@
+// ============================================================================
+// tb_csr.sv : register block unit test against a register model
+// ============================================================================
+
+module tb_csr;
+
+  import hsm_pkg::*;
+
+  localparam int NUM_LANES = 4;
+  localparam int SESS_TABLE_W = SESSION_ENTRY_W + 3;
+  localparam int INSTR_TABLE_W = INSTR_ENTRY_W + 1;
+  localparam int WATCHDOG_CYCLES = 2000;
+  localparam int NUM_COUNTERS = 8;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  // ==========================================================================
+  // Interfaces and design
+  // ==========================================================================
+
+  hsm_apb_if apb ();
+  hsm_cfg_if cfg ();
+  hsm_stat_if stat ();
+  hsm_table_if #(
+      .ADDR_W(LOCAL_SESSION_W),
+      .DATA_W(SESS_TABLE_W)
+  ) session_tables[NUM_PORTS] ();
+  hsm_table_if #(
+      .ADDR_W(INSTR_W),
+      .DATA_W(INSTR_TABLE_W)
+  ) instr_table ();
+
+  hsm_csr #(
+      .NUM_LANES(NUM_LANES)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .apb           (apb),
+      .cfg           (cfg),
+      .session_tables(session_tables),
+      .instr_table   (instr_table),
+      .stat          (stat)
+  );
+
+  // ==========================================================================
+  // Register map, as software sees it
+  // ==========================================================================
+
+  typedef enum {
+    RW,
+    RO,
+    WO
+  } access_e;
+
+  typedef struct {
+    string           name;
+    int              addr;
+    access_e access;
+    logic [31:0]     mask;
+    logic [31:0]     reset;
+  } reg_t;
+
+  reg_t regs[$];
+
+  function automatic void add_reg(string name, int addr, access_e access, logic [31:0] mask,
+                                  logic [31:0] reset);
+    reg_t r;
+    r.name   = name;
+    r.addr   = addr;
+    r.access = access;
+    r.mask   = mask;
+    r.reset  = reset;
+    regs.push_back(r);
+  endfunction
+
+  initial begin
+    add_reg("ID", 'h000, RO, 32'hFFFF_FFFF, 32'h4853_4D45);
+    add_reg("CTRL", 'h004, RW, 32'h1, 0);
+    add_reg("STATUS", 'h008, RO, 32'h3, 0);
+    add_reg("PORT_ENABLE", 'h00C, RW, 32'hFFFF, 0);
+    add_reg("LANE_ENABLE", 'h010, RW, 32'((1 << NUM_LANES) - 1), 0);
+    add_reg("HOLD_WINDOW", 'h014, RW, 32'h1FFF, 0);
+    add_reg("MAX_QUANTITY", 'h018, RW, 32'hFFFF, 32'hFFFF);
+    add_reg("SEQ_BASE_LO", 'h020, RW, 32'hFFFF_FFFF, 0);
+    add_reg("SEQ_BASE_HI", 'h024, RW, 32'hFFFF_FFFF, 0);
+    add_reg("NEXT_SEQ_LO", 'h028, RO, 32'hFFFF_FFFF, 0);
+    add_reg("NEXT_SEQ_HI", 'h02C, RO, 32'hFFFF_FFFF, 0);
+    add_reg("JRN_BASE_LO", 'h030, RW, 32'hFFFF_F000, 0);
+    add_reg("JRN_BASE_HI", 'h034, RW, 32'hFFFF, 0);
+    add_reg("JRN_PAGES_LOG2", 'h038, RW, 32'h1F, 0);
+    add_reg("JRN_IDLE_FLUSH", 'h03C, RW, 32'hFFFF, 64);
+    add_reg("JRN_COMMIT_LO", 'h040, RO, 32'hFFFF_FFFF, 0);
+    add_reg("JRN_COMMIT_HI", 'h044, RO, 32'hFFFF_FFFF, 0);
+    add_reg("JRN_CONSUMER_LO", 'h048, RW, 32'hFFFF_FFFF, 0);
+    add_reg("JRN_CONSUMER_HI", 'h04C, RW, 32'hFFFF_FFFF, 0);
+    add_reg("JRN_STATUS", 'h050, RO, 32'hF1, 0);
+    add_reg("JRN_RETRY", 'h054, WO, 32'h1, 0);
+    add_reg("KILL_SESSION", 'h060, WO, 32'hFFF, 0);
+    add_reg("SESS_INDEX", 'h080, RW, 32'hFFF, 0);
+    add_reg("SESS_DATA0", 'h084, RW, 32'hFFFF_FFFF, 0);
+    add_reg("SESS_DATA1", 'h088, RW, 32'hFFFF_FFFF, 0);
+    add_reg("SESS_DATA2", 'h08C, RW, 32'hFFFF_FFFF, 0);
+    add_reg("SESS_DATA3", 'h090, RW, 32'hFFFF_FFFF, 0);
+    add_reg("SESS_FLAGS", 'h094, RW, 32'h7, 0);
+    add_reg("SESS_CMD", 'h098, WO, 32'h3, 0);
+    add_reg("INSTR_INDEX", 'h0A0, RW, 32'h3FF, 0);
+    add_reg("INSTR_BASE", 'h0A4, RW, 32'hFFFF_FFFF, 0);
+    add_reg("INSTR_REF", 'h0A8, RW, 32'hFFFF_FFFF, 0);
+    add_reg("INSTR_INFO", 'h0AC, RW, 32'h1FFF, 0);
+    add_reg("INSTR_CMD", 'h0B0, WO, 32'h3, 0);
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      add_reg($sformatf("COUNTER%0d_LO", c), 'h100 + 8 * c, RO, 32'hFFFF_FFFF, 0);
+      add_reg($sformatf("COUNTER%0d_HI", c), 'h104 + 8 * c, RO, 32'hFFFF_FFFF, 0);
+    end
+  end
+
+  function automatic int find_reg(int addr);
+    foreach (regs[n]) if (regs[n].addr == addr) return n;
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // Test settings and bookkeeping
+  // ==========================================================================
+
+  string test_name;
+  int    errors;
+  int    cycle;
+  int    last_progress;
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
+  end
+
+  function automatic void fail(string text);
+    $error("%s", text);
+    errors++;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle - last_progress > WATCHDOG_CYCLES) begin
+      $error("watchdog: no APB progress since cycle %0d", last_progress);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // ==========================================================================
+  // Status inputs and counter events
+  // ==========================================================================
+
+  logic [NUM_PORTS-1:0] kill_ack;
+  int                   event_percent;
+  logic [         63:0] model_count       [NUM_COUNTERS];
+  logic [         63:0] snapshot_count    [NUM_COUNTERS];
+  logic [         63:0] snapshot_next_seq;
+  logic [         63:0] snapshot_commit;
+  int                   load_pulses;
+  logic [         31:0] latched_high;
+  int                   retry_pulses;
+  logic [         63:0] load_value;
+
+  initial begin
+    cfg.kill_ack       = '0;
+    cfg.port_idle      = '1;
+    cfg.next_seq       = '0;
+    cfg.seq_idle       = 1'b1;
+    cfg.jrn_committed  = '0;
+    cfg.jrn_error      = 1'b0;
+    cfg.jrn_failed     = '0;
+    cfg.jrn_idle       = 1'b1;
+    cfg.router_idle    = 1'b1;
+    cfg.merger_idle    = 1'b1;
+    stat.released      = 1'b0;
+    stat.late          = 1'b0;
+    stat.late_port     = '0;
+    stat.stall_journal = 1'b0;
+    stat.stall_router  = 1'b0;
+    stat.report        = 1'b0;
+    stat.reject        = 1'b0;
+    stat.reject_reason = '0;
+    stat.fill          = 1'b0;
+    stat.md_update     = 1'b0;
+    event_percent      = 0;
+    load_pulses        = 0;
+    retry_pulses       = 0;
+    for (int c = 0; c < NUM_COUNTERS; c++) model_count[c] = '0;
+  end
+
+  always @(negedge clk) begin
+    stat.released      <= 1'b0;
+    stat.late          <= 1'b0;
+    stat.stall_journal <= 1'b0;
+    stat.stall_router  <= 1'b0;
+    stat.report        <= 1'b0;
+    stat.reject        <= 1'b0;
+    stat.fill          <= 1'b0;
+    stat.md_update     <= 1'b0;
+    if (event_percent != 0) begin
+      stat.released <= $urandom_range(0, 99) < event_percent;
+      stat.late <= $urandom_range(0, 99) < event_percent;
+      stat.stall_journal <= $urandom_range(0, 99) < event_percent;
+      stat.stall_router <= $urandom_range(0, 99) < event_percent;
+      stat.report <= $urandom_range(0, 99) < event_percent;
+      stat.reject <= $urandom_range(0, 99) < event_percent;
+      stat.fill <= $urandom_range(0, 99) < event_percent;
+      stat.md_update <= $urandom_range(0, 99) < event_percent;
+      stat.late_port <= 4'($urandom);
+      stat.reject_reason <= 5'($urandom);
+      cfg.next_seq <= cfg.next_seq + 64'($urandom_range(
+          0, 1
+      )) + (64'($urandom_range(
+          0, 99
+      ) == 0) << 32);
+      cfg.jrn_committed <= cfg.jrn_committed + 64'($urandom_range(
+          0, 1
+      )) + (64'($urandom_range(
+          0, 99
+      ) == 0) << 32);
+    end
+  end
+
+  // Counter model, sampled where the design samples: the value a read sees
+  // is the count accesses_then the events of its setup cycle
+  always @(posedge clk) begin
+    logic [NUM_COUNTERS-1:0] events;
+    events = {
+      stat.md_update,
+      stat.fill,
+      stat.reject,
+      stat.report,
+      stat.stall_router,
+      stat.stall_journal,
+      stat.late,
+      stat.released
+    };
+    if (apb.psel && !apb.penable) begin
+      for (int c = 0; c < NUM_COUNTERS; c++) snapshot_count[c] = model_count[c];
+      snapshot_next_seq = cfg.next_seq;
+      snapshot_commit   = cfg.jrn_committed;
+      if (!apb.pwrite) begin
+        if (apb.paddr >= 'h100 && apb.paddr < 'h140 && apb.paddr[2:0] == 0) begin
+          latched_high = model_count[(apb.paddr-'h100)/8][63:32];
+        end else if (apb.paddr == 'h028) begin
+          latched_high = cfg.next_seq[63:32];
+        end else if (apb.paddr == 'h040) begin
+          latched_high = cfg.jrn_committed[63:32];
+        end
+      end
+    end
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_COUNTERS; c++) model_count[c] = '0;
+    end else begin
+      for (int c = 0; c < NUM_COUNTERS; c++) if (events[c]) model_count[c]++;
+    end
+    if (rst_n && cfg.seq_base_load) begin
+      load_pulses++;
+      load_value = cfg.seq_base;
+    end
+    if (rst_n && cfg.jrn_retry) retry_pulses++;
+  end
+
+  // ==========================================================================
+  // Table responders with random acknowledge delay
+  // ==========================================================================
+
+  logic [ SESS_TABLE_W-1:0] session_memory [NUM_PORTS][int];
+  logic [INSTR_TABLE_W-1:0] instr_memory   [int];
+  int                       max_delay;
+  int                       table_accesses;
+
+  initial max_delay = 6;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_session
+    int delay;
+    initial begin
+      session_tables[p].ack   = 1'b0;
+      session_tables[p].rdata = '0;
+      delay                   = -1;
+    end
+    always @(negedge clk) begin
+      session_tables[p].ack <= 1'b0;
+      if (!rst_n) begin
+        delay = -1;
+      end else if (session_tables[p].req && !session_tables[p].ack) begin
+        if (delay < 0) delay = $urandom_range(0, max_delay);
+        if (delay == 0) begin
+          session_tables[p].ack <= 1'b1;
+          if (session_tables[p].write) begin
+            session_memory[p][session_tables[p].addr] = session_tables[p].wdata;
+          end else begin
+            if (!session_memory[p].exists(session_tables[p].addr)) begin
+              session_memory[p][session_tables[p].addr] = {
+                $urandom, $urandom, $urandom, $urandom, $urandom
+              };
+            end
+            session_tables[p].rdata <= session_memory[p][session_tables[p].addr];
+          end
+          table_accesses++;
+          delay = -1;
+        end else begin
+          delay--;
+        end
+      end
+    end
+  end
+
+  int instr_delay;
+  initial begin
+    instr_table.ack   = 1'b0;
+    instr_table.rdata = '0;
+    instr_delay       = -1;
+  end
+
+  always @(negedge clk) begin
+    instr_table.ack <= 1'b0;
+    if (!rst_n) begin
+      instr_delay = -1;
+    end else if (instr_table.req && !instr_table.ack) begin
+      if (instr_delay < 0) instr_delay = $urandom_range(0, max_delay);
+      if (instr_delay == 0) begin
+        instr_table.ack <= 1'b1;
+        if (instr_table.write) begin
+          instr_memory[instr_table.addr] = instr_table.wdata;
+        end else begin
+          if (!instr_memory.exists(instr_table.addr)) begin
+            instr_memory[instr_table.addr] = {$urandom, $urandom, $urandom};
+          end
+          instr_table.rdata <= instr_memory[instr_table.addr];
+        end
+        table_accesses++;
+        instr_delay = -1;
+      end else begin
+        instr_delay--;
+      end
+    end
+  end
+
+  // Kill acknowledge, some cycles after a request
+  always @(negedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.kill_ack[p] <= rst_n && cfg.kill_req[p] && kill_ack[p] && ($urandom_range(0, 3) == 0);
+    end
+  end
+
+  // ==========================================================================
+  // APB requester
+  // ==========================================================================
+
+  int last_wait;
+
+  initial begin
+    apb.psel    = 1'b0;
+    apb.penable = 1'b0;
+    apb.pwrite  = 1'b0;
+    apb.paddr   = '0;
+    apb.pwdata  = '0;
+    apb.pstrb   = '0;
+    apb.pprot   = '0;
+    kill_ack    = '1;
+  end
+
+  task automatic apb_access(input logic write, input int addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata, output logic error);
+    apb.psel    = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite  = write;
+    apb.paddr   = APB_ADDR_W'(addr);
+    apb.pwdata  = write ? wdata : 32'($urandom);
+    apb.pstrb   = write ? strb : 4'd0;
+    apb.pprot   = 3'($urandom);
+    @(negedge clk);
+    apb.penable = 1'b1;
+    last_wait   = 0;
+    @(posedge clk);
+    while (!apb.pready) begin
+      last_wait++;
+      @(posedge clk);
+    end
+    rdata = apb.prdata;
+    error = apb.pslverr;
+    last_progress = cycle;
+    @(negedge clk);
+    apb.psel    = 1'b0;
+    apb.penable = 1'b0;
+  endtask
+
+  task automatic write_reg(int addr, logic [31:0] data, logic expect_error = 1'b0,
+                           logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    logic        error;
+    apb_access(1'b1, addr, data, strb, rdata, error);
+    if (error !== expect_error) begin
+      fail($sformatf("write %03h: PSLVERR %b, expected %b", addr, error, expect_error));
+    end
+    if (!(addr inside {'h098, 'h0B0}) && last_wait != 0) begin
+      fail($sformatf("write %03h took %0d wait states", addr, last_wait));
+    end
+  endtask
+
+  task automatic read_reg(int addr, output logic [31:0] data, input logic expect_error = 1'b0);
+    logic error;
+    apb_access(1'b0, addr, '0, '0, data, error);
+    if (error !== expect_error) begin
+      fail($sformatf("read %03h: PSLVERR %b, expected %b", addr, error, expect_error));
+    end
+    if (last_wait != 0) fail($sformatf("read %03h took %0d wait states", addr, last_wait));
+  endtask
+
+  task automatic expect_reg(int addr, logic [31:0] want);
+    logic [31:0] data;
+    read_reg(addr, data);
+    if (data !== want) fail($sformatf("read %03h gave %08h, expected %08h", addr, data, want));
+  endtask
+
+  // Idle for a random number of cycles, sometimes none
+  task automatic gap();
+    repeat ($urandom_range(0, 2)) @(negedge clk);
+  endtask
+
+  // ==========================================================================
+  // Register model
+  // ==========================================================================
+
+  logic [31:0] shadow[int];
+  logic [63:0] model_consumer;
+
+  function automatic void model_reset();
+    shadow.delete();
+    foreach (regs[n]) shadow[regs[n].addr] = regs[n].reset;
+    model_consumer = '0;
+  endfunction
+
+  function automatic logic model_stopped();
+    return !shadow['h004][0] && cfg.seq_idle && cfg.router_idle && cfg.merger_idle &&
+        (&cfg.port_idle);
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  task automatic check_outputs();
+    logic [63:0] want_base;
+    want_base = {shadow['h034][15:0], shadow['h030][31:12], 12'd0};
+    if (cfg.run !== shadow['h004][0]) fail("cfg.run differs");
+    if (cfg.port_enable !== shadow['h00C][15:0]) fail("cfg.port_enable differs");
+    if (cfg.lane_enable !== shadow['h010][3:0]) fail("cfg.lane_enable differs");
+    if (cfg.hold_window !== shadow['h014][12:0]) fail("cfg.hold_window differs");
+    if (cfg.max_quantity !== shadow['h018][15:0]) fail("cfg.max_quantity differs");
+    if (cfg.seq_base !== {shadow['h024], shadow['h020]}) fail("cfg.seq_base differs");
+    if (cfg.jrn_base !== want_base[47:0]) fail("cfg.jrn_base differs");
+    if (cfg.jrn_pages_log2 !== shadow['h038][4:0]) fail("cfg.jrn_pages_log2 differs");
+    if (cfg.jrn_idle_flush !== shadow['h03C][15:0]) fail("cfg.jrn_idle_flush differs");
+    if (cfg.jrn_consumer !== model_consumer) fail("cfg.jrn_consumer differs");
+  endtask
+
+  // Expected read of a register from the model and the status inputs
+  function automatic logic [31:0] model_read(int addr);
+    case (addr)
+      'h008: return {30'd0, cfg.jrn_error, model_stopped()};
+      'h028: return cfg.next_seq[31:0];
+      'h02C: return cfg.next_seq[63:32];
+      'h040: return cfg.jrn_committed[31:0];
+      'h044: return cfg.jrn_committed[63:32];
+      'h04C: return model_consumer[63:32];
+      'h050: return {24'd0, cfg.jrn_failed, 3'd0, cfg.jrn_error};
+      'h054, 'h060, 'h098, 'h0B0: return '0;
+      default: return shadow[addr];
+    endcase
+  endfunction
+
+  task automatic model_write(int addr, logic [31:0] data, logic [3:0] strb);
+    int n;
+    n = find_reg(addr);
+    if (regs[n].access == RW) begin
+      shadow[addr] = ((shadow[addr] & ~strobe_mask(strb)) | (data & strobe_mask(strb))) &
+          regs[n].mask;
+    end
+    if (addr == 'h04C) model_consumer = {shadow['h04C], shadow['h048]};
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  task automatic check_all_reads();
+    foreach (regs[n]) begin
+      if (regs[n].addr < 'h100 && !(regs[n].addr inside {'h028, 'h02C, 'h040, 'h044})) begin
+        expect_reg(regs[n].addr, model_read(regs[n].addr));
+      end
+    end
+  endtask
+
+  task automatic test_regs();
+    logic [31:0] data;
+    int          pulses;
+
+    // Reset values, read twice so no read disturbs another
+    model_reset();
+    for (int pass = 0; pass < 2; pass++) begin
+      foreach (regs[n]) expect_reg(regs[n].addr, model_read(regs[n].addr));
+    end
+    check_outputs();
+
+    // Random writes of every writable register with random strobes
+    for (int round = 0; round < 400; round++) begin
+      int          n;
+      logic [31:0] value;
+      logic [ 3:0] strb;
+      n     = $urandom_range(0, regs.size() - 1);
+      value = $urandom;
+      strb  = ($urandom_range(0, 3) == 0) ? 4'($urandom) : 4'hF;
+      if (regs[n].name inside {"SESS_CMD", "INSTR_CMD", "KILL_SESSION", "CTRL", "SEQ_BASE_HI"}) begin
+        continue;
+      end
+      pulses = retry_pulses;
+      write_reg(regs[n].addr, value, 1'b0, strb);
+      model_write(regs[n].addr, value, strb);
+      @(negedge clk);
+      if (regs[n].name == "JRN_RETRY") begin
+        if ((retry_pulses - pulses) != int'(value[0] && strb[0])) fail("jrn_retry pulse count");
+      end else if (retry_pulses != pulses) begin
+        fail("jrn_retry pulse without a retry write");
+      end
+      check_outputs();
+      if (regs[n].access != WO) expect_reg(regs[n].addr, model_read(regs[n].addr));
+      gap();
+    end
+    check_all_reads();
+
+    // Run bit and the stopped condition
+    for (int round = 0; round < 40; round++) begin
+      cfg.seq_idle    = $urandom_range(0, 3) != 0;
+      cfg.router_idle = $urandom_range(0, 3) != 0;
+      cfg.merger_idle = $urandom_range(0, 3) != 0;
+      cfg.port_idle   = ($urandom_range(0, 3) != 0) ? '1 : 16'($urandom);
+      cfg.jrn_error   = 1'($urandom);
+      cfg.jrn_failed  = 4'($urandom);
+      data = $urandom;
+      write_reg('h004, data);
+      model_write('h004, data, 4'hF);
+      expect_reg('h008, model_read('h008));
+      expect_reg('h050, model_read('h050));
+
+      // Sequence base load only while stopped
+      pulses = load_pulses;
+      data   = $urandom;
+      write_reg('h020, data);
+      model_write('h020, data, 4'hF);
+      data = $urandom;
+      write_reg('h024, data);
+      model_write('h024, data, 4'hF);
+      @(negedge clk);
+      if (load_pulses - pulses != int'(model_stopped())) begin
+        fail($sformatf(
+             "seq_base_load pulses %0d with stopped %b", load_pulses - pulses, model_stopped()));
+      end else if (model_stopped() && load_value !== {shadow['h024], shadow['h020]}) begin
+        fail("seq_base at the load pulse differs");
+      end
+      check_outputs();
+    end
+    cfg.seq_idle    = 1'b1;
+    cfg.router_idle = 1'b1;
+    cfg.merger_idle = 1'b1;
+    cfg.port_idle   = '1;
+
+    // Unmapped and unaligned addresses
+    for (int round = 0; round < 300; round++) begin
+      int addr;
+      addr = $urandom_range(0, 'hFFF);
+      if (find_reg(addr) >= 0) continue;
+      if ($urandom_range(0, 1) == 0) begin
+        read_reg(addr, data, 1'b1);
+      end else begin
+        write_reg(addr, $urandom, 1'b1);
+      end
+    end
+    check_all_reads();
+    check_outputs();
+
+    // Kill requests: one at a time, a second write while one is pending fails
+    for (int round = 0; round < 20; round++) begin
+      logic [11:0] session;
+      session  = 12'($urandom);
+      kill_ack = '0;
+      write_reg('h060, {20'($urandom), session});
+      @(negedge clk);
+      if (cfg.kill_req !== (16'd1 << session[11:8]) || cfg.kill_session !== session) begin
+        fail($sformatf("kill request %04h for session %03h", cfg.kill_req, session));
+      end
+      write_reg('h060, $urandom, 1'b1);
+      if (cfg.kill_session !== session) fail("refused kill write changed the session");
+      kill_ack = '1;
+      while (cfg.kill_req != '0) @(negedge clk);
+    end
+  endtask
+
+  task automatic test_tables();
+    logic [31:0] data;
+
+    model_reset();
+    max_delay = 6;
+    for (int round = 0; round < 300; round++) begin
+      int port;
+      int local_index;
+      logic [SESS_TABLE_W-1:0] entry;
+      port        = $urandom_range(0, NUM_PORTS - 1);
+      local_index = $urandom_range(0, 255);
+      write_reg('h080, port * 256 + local_index);
+      if ($urandom_range(0, 1) == 0) begin
+        // Write an entry
+        entry = {$urandom, $urandom, $urandom, $urandom, $urandom};
+        write_reg('h084, entry[31:0]);
+        write_reg('h088, entry[63:32]);
+        write_reg('h08C, entry[95:64]);
+        write_reg('h090, entry[127:96]);
+        write_reg('h094, {29'($urandom), entry[128], entry[129], entry[130]});
+        write_reg('h098, 32'd2);
+        if (!session_memory[port].exists(
+                local_index
+            ) || session_memory[port][local_index] !== entry) begin
+          fail($sformatf("session %0d/%0d write lost", port, local_index));
+        end
+      end else begin
+        // Read an entry back through the window
+        write_reg('h098, 32'd1);
+        entry = session_memory[port][local_index];
+        expect_reg('h084, entry[31:0]);
+        expect_reg('h088, entry[63:32]);
+        expect_reg('h08C, entry[95:64]);
+        expect_reg('h090, entry[127:96]);
+        expect_reg('h094, {29'd0, entry[128], entry[129], entry[130]});
+      end
+    end
+
+    // Instrument table while stopped
+    for (int round = 0; round < 200; round++) begin
+      int index;
+      logic [INSTR_TABLE_W-1:0] entry;
+      logic [12:0] info;
+      index = $urandom_range(0, NUM_INSTRUMENTS - 1);
+      write_reg('h0A0, index);
+      if ($urandom_range(0, 1) == 0) begin
+        entry = {$urandom, $urandom, $urandom};
+        info  = {entry[76], entry[75:74], entry[9:2], entry[1:0]};
+        write_reg('h0A4, entry[41:10]);
+        write_reg('h0A8, entry[73:42]);
+        write_reg('h0AC, {19'($urandom), info});
+        write_reg('h0B0, 32'd2);
+        if (!instr_memory.exists(index) || instr_memory[index] !== entry) begin
+          fail($sformatf("instrument %0d write lost", index));
+        end
+      end else begin
+        write_reg('h0B0, 32'd1);
+        entry = instr_memory[index];
+        expect_reg('h0A4, entry[41:10]);
+        expect_reg('h0A8, entry[73:42]);
+        expect_reg('h0AC, {19'd0, entry[76], entry[75:74], entry[9:2], entry[1:0]});
+      end
+    end
+
+    // A write while running is refused and never reaches the table
+    write_reg('h004, 32'd1);
+    for (int round = 0; round < 20; round++) begin
+      int accesses_then;
+      accesses_then = table_accesses;
+      write_reg('h0A0, $urandom_range(0, NUM_INSTRUMENTS - 1));
+      write_reg('h0B0, 32'd2, 1'b1);
+      if (last_wait != 0) fail("refused instrument write waited");
+      if (table_accesses != accesses_then) fail("refused instrument write reached the table");
+      write_reg('h0B0, 32'd1);
+      if (table_accesses != accesses_then + 1)
+        fail("instrument read while running did not complete");
+    end
+
+    // Stopped also needs every unit idle
+    write_reg('h004, 32'd0);
+    cfg.merger_idle = 1'b0;
+    write_reg('h0B0, 32'd2, 1'b1);
+    cfg.merger_idle = 1'b1;
+    cfg.port_idle   = 16'hFFFE;
+    write_reg('h0B0, 32'd2, 1'b1);
+    cfg.port_idle = '1;
+    write_reg('h0B0, 32'd2);
+
+    // Commands other than read and write do nothing
+    begin
+      int accesses_then;
+      accesses_then = table_accesses;
+      write_reg('h098, 32'd3);
+      write_reg('h0B0, 32'd0);
+      if (table_accesses != accesses_then) fail("unknown table command reached a table");
+    end
+
+    // Zero-delay responders still give one wait state at least
+    max_delay = 0;
+    write_reg('h098, 32'd1);
+    if (last_wait == 0) fail("table command completed without a wait state");
+  endtask
+
+  task automatic test_counters();
+    logic [31:0] low;
+    logic [31:0] high;
+
+    event_percent = 50;
+
+    // Preload some counters just below a wrap of the low half. The design
+    // counts from these values, so the model starts there too.
+    event_percent = 0;
+    repeat (3) @(negedge clk);
+    for (int c = 0; c < NUM_COUNTERS; c += 2) begin
+      u_dut.count_lo[c] = 32'hFFFF_FFFF - 32'($urandom_range(0, 40));
+      u_dut.count_hi[c] = 32'($urandom_range(0, 5));
+      model_count[c] = {u_dut.count_hi[c], u_dut.count_lo[c]};
+    end
+    event_percent = 50;
+
+    for (int round = 0; round < 600; round++) begin
+      int c;
+      int pair;
+      c = $urandom_range(0, NUM_COUNTERS + 1);
+      if (c < NUM_COUNTERS) begin
+        read_reg('h100 + 8 * c, low);
+        if (low !== snapshot_count[c][31:0]) begin
+          fail($sformatf("counter %0d low %08h, expected %08h", c, low, snapshot_count[c][31:0]));
+        end
+        gap();
+        read_reg('h104 + 8 * c, high);
+        if (high !== latched_high) begin
+          fail($sformatf("counter %0d high %08h, expected %08h", c, high, latched_high));
+        end
+      end else begin
+        pair = (c == NUM_COUNTERS) ? 'h028 : 'h040;
+        read_reg(pair, low);
+        if (low !== (c == NUM_COUNTERS ? snapshot_next_seq[31:0] : snapshot_commit[31:0])) begin
+          fail($sformatf("pair %03h low %08h", pair, low));
+        end
+        gap();
+        read_reg(pair + 4, high);
+        if (high !== latched_high)
+          fail($sformatf("pair %03h high %08h, expected %08h", pair, high, latched_high));
+      end
+    end
+
+    // Reads placed at every distance from a wrap, so one lands on the cycle
+    // where the high half still owes the carry
+    for (int distance = 0; distance < 8; distance++) begin
+      event_percent = 0;
+      repeat (3) @(negedge clk);
+      u_dut.count_lo[0] = 32'hFFFF_FFFC;
+      u_dut.count_hi[0] = 32'h0000_0007;
+      model_count[0] = {u_dut.count_hi[0], u_dut.count_lo[0]};
+      event_percent = 100;
+      repeat (distance) @(negedge clk);
+      read_reg('h100, low);
+      if (low !== snapshot_count[0][31:0]) fail($sformatf("counter 0 low %08h near a wrap", low));
+      read_reg('h104, high);
+      if (high !== latched_high)
+        fail($sformatf("counter 0 high %08h near a wrap, expected %08h", high, latched_high));
+    end
+    event_percent = 0;
+  endtask
+
+  task automatic test_reset();
+    logic [31:0] data;
+    int          in_access;
+
+    in_access = 0;
+    // Reset in the middle of a table access
+    model_reset();
+    max_delay = 6;
+    for (int round = 0; round < 20; round++) begin
+      write_reg('h00C, $urandom);
+      write_reg('h080, $urandom_range(0, 4095));
+      fork
+        begin
+          logic [31:0] rdata;
+          logic        error;
+          apb_access(1'b1, 'h098, 32'd1, 4'hF, rdata, error);
+        end
+      join_none
+      repeat ($urandom_range(1, 4)) @(negedge clk);
+      if (u_dut.busy_q) in_access++;
+      rst_n = 1'b0;
+      disable fork;
+      repeat ($urandom_range(
+          1, 3
+      )) begin
+        @(negedge clk);
+        if (apb.pready !== 1'b0) fail("PREADY high in reset");
+        if (u_dut.sess_req_q !== 1'b0) fail("session request held in reset");
+      end
+      @(negedge clk);
+      apb.psel    = 1'b0;
+      apb.penable = 1'b0;
+      rst_n       = 1'b1;
+      model_reset();
+
+      // An access in the first cycle after reset
+      if (round % 2 == 0) begin
+        expect_reg('h018, 32'hFFFF);
+      end else begin
+        write_reg('h014, 32'h1234);
+        model_write('h014, 32'h1234, 4'hF);
+      end
+      foreach (regs[n]) begin
+        if (regs[n].access != WO && !(regs[n].addr inside {'h028, 'h02C, 'h040, 'h044})) begin
+          expect_reg(regs[n].addr, model_read(regs[n].addr));
+        end
+      end
+      check_outputs();
+    end
+    if (in_access < 5) fail($sformatf("only %0d resets landed inside a table access", in_access));
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    errors         = 0;
+    cycle          = 0;
+    last_progress  = 0;
+    table_accesses = 0;
+    $display("tb_csr: test %s", test_name);
+    repeat (4) @(negedge clk);
+    if (apb.pready !== 1'b0) fail("PREADY high in reset");
+    rst_n = 1'b1;
+    model_reset();
+
+    case (test_name)
+      "regs":     test_regs();
+      "tables":   test_tables();
+      "counters": test_counters();
+      "reset":    test_reset();
+      default:    fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    $display("tb_csr: %0d cycles", cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

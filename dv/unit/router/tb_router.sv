@@ -1,0 +1,998 @@
+// ============================================================================
+// tb_router.sv : router unit test against a routing model
+// ============================================================================
+
+module tb_router
+  import hsm_pkg::*;
+#(
+    parameter int NUM_LANES        = 4,
+    parameter int LANE_INSTRUMENTS = 256
+);
+
+  localparam int TABLE_DATA_W = INSTR_ENTRY_W + 1;
+  localparam int WATCHDOG_CYCLES = 50000;
+  localparam int MAX_CYCLES = 3000000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  // ==========================================================================
+  // Interfaces and design
+  // ==========================================================================
+
+  hsm_seq_if sequenced ();
+  hsm_lane_cmd_if lanes[NUM_LANES] ();
+  hsm_order_if order ();
+  hsm_event_if direct ();
+  hsm_table_if #(
+      .ADDR_W(INSTR_W),
+      .DATA_W(TABLE_DATA_W)
+  ) instr_table ();
+  hsm_cfg_if cfg ();
+
+  hsm_router #(
+      .NUM_LANES       (NUM_LANES),
+      .LANE_INSTRUMENTS(LANE_INSTRUMENTS)
+  ) u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in         (sequenced),
+      .lanes      (lanes),
+      .order      (order),
+      .direct     (direct),
+      .instr_table(instr_table),
+      .cfg        (cfg)
+  );
+
+  logic      [    NUM_LANES-1:0] lane_valid;
+  logic      [    NUM_LANES-1:0] lane_ready;
+  lane_cmd_t                     lane_cmd           [NUM_LANES];
+  logic      [    NUM_LANES-1:0] lane_cfg_write;
+  logic      [LOCAL_INSTR_W-1:0] lane_cfg_local     [NUM_LANES];
+  logic      [      INSTR_W-1:0] lane_cfg_instrument[NUM_LANES];
+  logic      [      PRICE_W-1:0] lane_cfg_base      [NUM_LANES];
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    assign lane_valid[l]          = lanes[l].valid;
+    assign lane_cmd[l]            = lanes[l].cmd;
+    assign lanes[l].ready         = lane_ready[l];
+    assign lane_cfg_write[l]      = lanes[l].cfg_write;
+    assign lane_cfg_local[l]      = lanes[l].cfg_local;
+    assign lane_cfg_instrument[l] = lanes[l].cfg_instrument;
+    assign lane_cfg_base[l]       = lanes[l].cfg_base;
+  end
+
+  // ==========================================================================
+  // Test settings
+  // ==========================================================================
+
+  string test_name;
+  int    messages;
+  int    ready_percent;
+  int    journal_percent;
+  int    valid_percent;
+  int    errors;
+  int    cycle;
+  int    last_progress;
+  int    table_reads;
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("MESSAGES=%d", messages)) messages = 3000;
+    if (!$value$plusargs("READY=%d", ready_percent)) ready_percent = 70;
+    journal_percent = 90;
+    valid_percent   = 80;
+  end
+
+  // ==========================================================================
+  // Routing model
+  // ==========================================================================
+
+  logic         [NUM_INSTRUMENTS-1:0] model_configured;
+  instr_entry_t                       model_entry      [NUM_INSTRUMENTS];
+  logic         [      MAX_LANES-1:0] lane_enable;
+
+  order_entry_t                       expect_order     [              $];
+  event_t                             expect_direct    [              $];
+  int                                 expect_direct_tag[              $];
+  lane_cmd_t                          expect_lane      [      NUM_LANES] [$];
+  int                                 expect_lane_tag  [      NUM_LANES] [$];
+  int                                 message_count;
+  int                                 last_tag;
+
+  // Cfg forwarding expectations: lane, local, instrument, base
+  logic         [               63:0] expect_cfg       [              $];
+
+  function automatic logic [MAX_LANES-1:0] enabled_lanes();
+    logic [MAX_LANES-1:0] mask;
+    mask = '0;
+    for (int l = 0; l < NUM_LANES; l++) mask[l] = lane_enable[l];
+    return mask;
+  endfunction
+
+  // Tags order every item by message, then source: direct 0, lane l is l+1
+  function automatic void push_event(event_t evt);
+    expect_direct.push_back(evt);
+    expect_direct_tag.push_back(message_count * 8);
+  endfunction
+
+  function automatic void push_cmd(int lane, lane_cmd_t cmd);
+    expect_lane[lane].push_back(cmd);
+    expect_lane_tag[lane].push_back(message_count * 8 + lane + 1);
+  endfunction
+
+  function automatic event_t reject_event(msg_t m, logic [REASON_W-1:0] reason);
+    event_t evt;
+    evt            = '0;
+    evt.kind       = EVT_REJECT;
+    evt.last       = 1'b1;
+    evt.reason     = reason;
+    evt.side       = m.side;
+    evt.instrument = m.instrument;
+    evt.session    = m.session;
+    evt.order_id   = m.order_id[25:0];
+    evt.quantity   = {16'd0, m.quantity};
+    evt.client_id  = m.client_id;
+    return evt;
+  endfunction
+
+  function automatic event_t ack_event(logic [3:0] kind, msg_t m, logic last);
+    event_t evt;
+    evt            = '0;
+    evt.kind       = kind;
+    evt.last       = last;
+    evt.session    = m.session;
+    evt.client_id  = m.client_id;
+    evt.instrument = (kind == EVT_MASS_ACK) ? '0 : m.instrument;
+    return evt;
+  endfunction
+
+  function automatic lane_cmd_t base_cmd(seq_msg_t s);
+    lane_cmd_t cmd;
+    cmd           = '0;
+    cmd.last      = 1'b1;
+    cmd.session   = s.msg.session;
+    cmd.firm      = s.firm;
+    cmd.priv_firm = s.priv_firm;
+    cmd.client_id = s.msg.client_id;
+    return cmd;
+  endfunction
+
+  function automatic lane_cmd_t end_cmd();
+    lane_cmd_t cmd;
+    cmd      = '0;
+    cmd.op   = CMD_END;
+    cmd.last = 1'b1;
+    return cmd;
+  endfunction
+
+  function automatic lane_cmd_t uncross_cmd(int instrument, logic last);
+    lane_cmd_t cmd;
+    cmd             = '0;
+    cmd.op          = CMD_UNCROSS;
+    cmd.last        = last;
+    cmd.match       = 1'b1;
+    cmd.local_instr = model_entry[instrument].local_index;
+    cmd.instrument  = INSTR_W'(instrument);
+    cmd.base        = model_entry[instrument].base;
+    cmd.ref_price   = model_entry[instrument].ref_price;
+    return cmd;
+  endfunction
+
+  // Signed distance of the price from the band base
+  function automatic longint band_offset(logic [31:0] price, logic [31:0] base);
+    return longint'($signed(price)) - longint'($signed(base));
+  endfunction
+
+  function automatic void model_message(seq_msg_t s);
+    msg_t                         m;
+    order_entry_t                 entry;
+    logic         [MAX_LANES-1:0] enabled;
+    int                           instrument;
+    int                           table_lane;
+    int                           order_lane;
+    logic                         reject;
+    logic         [ REASON_W-1:0] reason;
+    lane_cmd_t                    cmd;
+    longint                       offset;
+    logic         [          1:0] old_phase;
+
+    m          = s.msg;
+    entry      = '0;
+    entry.seq  = s.seq;
+    entry.late = m.late;
+    enabled    = enabled_lanes();
+    instrument = int'(m.instrument);
+    table_lane = int'(model_entry[instrument].lane);
+    order_lane = int'(m.order_id[24:23]);
+    reject     = 1'b0;
+    reason     = '0;
+    offset     = band_offset(m.price, model_entry[instrument].base);
+    old_phase  = model_entry[instrument].phase;
+    cmd        = base_cmd(s);
+
+    if (m.verdict != 0) begin
+      reject = 1'b1;
+      reason = m.verdict;
+    end else if (m.msg_type == MSG_ADD) begin
+      if (!model_configured[instrument]) begin
+        reject = 1'b1;
+        reason = RSN_UNKNOWN_INSTRUMENT;
+      end else if (table_lane >= NUM_LANES || !enabled[table_lane]) begin
+        reject = 1'b1;
+        reason = RSN_LANE_DISABLED;
+      end else if (old_phase == PHASE_CLOSED) begin
+        reject = 1'b1;
+        reason = RSN_PHASE;
+      end else if (old_phase != PHASE_OPEN && (m.tif == TIF_IOC || m.tif == TIF_FOK || m.post_only)) begin
+        reject = 1'b1;
+        reason = RSN_PHASE;
+      end else if (!m.market && (offset < 0 || offset > 255)) begin
+        reject = 1'b1;
+        reason = RSN_OUT_OF_BAND;
+      end else begin
+        cmd.op                  = CMD_ADD;
+        cmd.match               = old_phase == PHASE_OPEN;
+        cmd.local_instr         = model_entry[instrument].local_index;
+        cmd.instrument          = m.instrument;
+        cmd.base                = model_entry[instrument].base;
+        cmd.ref_price           = model_entry[instrument].ref_price;
+        cmd.side                = m.side;
+        cmd.market              = m.market;
+        cmd.tif                 = m.tif;
+        cmd.post_only           = m.post_only;
+        cmd.stp                 = m.stp;
+        cmd.level               = m.market ? (m.side ? 8'd0 : 8'd255) : offset[7:0];
+        cmd.quantity            = m.quantity;
+        cmd.display             = m.display;
+        entry.lanes[table_lane] = 1'b1;
+        push_cmd(table_lane, cmd);
+      end
+    end else if (m.msg_type == MSG_CANCEL) begin
+      if (order_lane >= NUM_LANES || !enabled[order_lane]) begin
+        reject = 1'b1;
+        reason = RSN_UNKNOWN_ORDER;
+      end else begin
+        cmd.op                  = CMD_CANCEL;
+        cmd.instrument          = m.instrument;
+        cmd.order_id            = m.order_id[25:0];
+        entry.lanes[order_lane] = 1'b1;
+        push_cmd(order_lane, cmd);
+      end
+    end else if (m.msg_type == MSG_REPLACE) begin
+      if (!model_configured[instrument]) begin
+        reject = 1'b1;
+        reason = RSN_UNKNOWN_INSTRUMENT;
+      end else if (table_lane >= NUM_LANES || !enabled[table_lane]) begin
+        reject = 1'b1;
+        reason = RSN_LANE_DISABLED;
+      end else if (table_lane != order_lane) begin
+        reject = 1'b1;
+        reason = RSN_INSTRUMENT_MISMATCH;
+      end else if (old_phase == PHASE_CLOSED) begin
+        reject = 1'b1;
+        reason = RSN_PHASE;
+      end else if (offset < 0 || offset > 255) begin
+        reject = 1'b1;
+        reason = RSN_OUT_OF_BAND;
+      end else begin
+        cmd.op                  = CMD_REPLACE;
+        cmd.match               = old_phase == PHASE_OPEN;
+        cmd.local_instr         = model_entry[instrument].local_index;
+        cmd.instrument          = m.instrument;
+        cmd.base                = model_entry[instrument].base;
+        cmd.ref_price           = model_entry[instrument].ref_price;
+        cmd.post_only           = m.post_only;
+        cmd.stp                 = m.stp;
+        cmd.level               = offset[7:0];
+        cmd.quantity            = m.quantity;
+        cmd.order_id            = m.order_id[25:0];
+        entry.lanes[table_lane] = 1'b1;
+        push_cmd(table_lane, cmd);
+      end
+    end else if (m.msg_type == MSG_MASS_CANCEL) begin
+      entry.direct = 1'b1;
+      push_event(ack_event(EVT_MASS_ACK, m, 1'b1));
+      cmd.op          = CMD_MASS_CANCEL;
+      cmd.mass_scope  = m.scope;
+      cmd.mass_target = m.order_id[11:0];
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (enabled[l]) begin
+          entry.lanes[l] = 1'b1;
+          push_cmd(l, cmd);
+        end
+      end
+    end else if (m.msg_type == MSG_CONTROL && m.action == CTL_SET_PHASE && m.scope) begin
+      entry.direct = 1'b1;
+      entry.lanes  = enabled;
+      begin
+        event_t pending;
+        pending = ack_event(EVT_CONTROL_ACK, m, 1'b0);
+        for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+          if (model_configured[i] && model_entry[i].phase != m.phase) begin
+            push_event(pending);
+            pending            = '0;
+            pending.kind       = EVT_PHASE;
+            pending.instrument = INSTR_W'(i);
+            pending.phase      = m.phase;
+          end
+        end
+        pending.last = 1'b1;
+        push_event(pending);
+      end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (enabled[l]) begin
+          for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+            if (model_configured[i] && int'(model_entry[i].lane) == l &&
+                model_entry[i].phase != PHASE_OPEN && m.phase == PHASE_OPEN) begin
+              push_cmd(l, uncross_cmd(i, 1'b0));
+            end
+          end
+          push_cmd(l, end_cmd());
+        end
+      end
+      for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+        if (model_configured[i]) model_entry[i].phase = m.phase;
+      end
+    end else if (m.msg_type == MSG_CONTROL && m.action == CTL_SET_PHASE) begin
+      if (!model_configured[instrument]) begin
+        reject = 1'b1;
+        reason = RSN_UNKNOWN_INSTRUMENT;
+      end else begin
+        event_t phase_event;
+        entry.direct = 1'b1;
+        entry.lanes  = enabled;
+        push_event(ack_event(EVT_CONTROL_ACK, m, 1'b0));
+        phase_event            = '0;
+        phase_event.kind       = EVT_PHASE;
+        phase_event.last       = 1'b1;
+        phase_event.instrument = m.instrument;
+        phase_event.phase      = m.phase;
+        push_event(phase_event);
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (enabled[l]) begin
+            if (l == table_lane && old_phase != PHASE_OPEN && m.phase == PHASE_OPEN) begin
+              push_cmd(l, uncross_cmd(instrument, 1'b1));
+            end else begin
+              push_cmd(l, end_cmd());
+            end
+          end
+        end
+        model_entry[instrument].phase = m.phase;
+      end
+    end else if (m.msg_type == MSG_CONTROL && m.action == CTL_SET_REFERENCE) begin
+      if (!model_configured[instrument]) begin
+        reject = 1'b1;
+        reason = RSN_UNKNOWN_INSTRUMENT;
+      end else begin
+        event_t ref_event;
+        entry.direct = 1'b1;
+        push_event(ack_event(EVT_CONTROL_ACK, m, 1'b0));
+        ref_event            = '0;
+        ref_event.kind       = EVT_REFERENCE;
+        ref_event.last       = 1'b1;
+        ref_event.instrument = m.instrument;
+        ref_event.price      = m.price;
+        push_event(ref_event);
+        model_entry[instrument].ref_price = m.price;
+      end
+    end else if (m.msg_type == MSG_CONTROL && m.action == CTL_KILL_SESSION) begin
+      entry.direct = 1'b1;
+      push_event(ack_event(EVT_CONTROL_ACK, m, 1'b1));
+      cmd.op          = CMD_MASS_CANCEL;
+      cmd.mass_scope  = SCOPE_SESSION;
+      cmd.mass_target = m.order_id[11:0];
+      cmd.kill        = 1'b1;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (enabled[l]) begin
+          entry.lanes[l] = 1'b1;
+          push_cmd(l, cmd);
+        end
+      end
+    end else if (m.msg_type == MSG_CONTROL) begin
+      reject = 1'b1;
+      reason = RSN_BAD_FIELD;
+    end else begin
+      reject = 1'b1;
+      reason = RSN_UNKNOWN_TYPE;
+    end
+
+    if (reject) begin
+      entry.direct = 1'b1;
+      entry.lanes  = '0;
+      push_event(reject_event(m, reason));
+    end
+    expect_order.push_back(entry);
+    message_count++;
+  endfunction
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  int          configured_list[$];
+  logic [63:0] next_seq;
+
+  function automatic instr_entry_t random_entry();
+    instr_entry_t entry;
+    int pick;
+    entry.phase       = 2'($urandom_range(0, 3));
+    entry.lane        = 2'($urandom_range(0, MAX_LANES - 1));
+    entry.local_index = 8'($urandom_range(0, LANE_INSTRUMENTS - 1));
+    pick              = $urandom_range(0, 9);
+    if (pick == 0) begin
+      entry.base = 32'h7FFF_FF80 + 32'($urandom_range(0, 'h7F));
+    end else if (pick == 1) begin
+      entry.base = 32'h8000_0000 + 32'($urandom_range(0, 'hFF));
+    end else begin
+      entry.base = 32'($urandom_range(0, 200000)) - 32'd100000;
+    end
+    entry.ref_price = entry.base + 32'($urandom_range(0, 255));
+    return entry;
+  endfunction
+
+  function automatic seq_msg_t random_message(int walk_percent, int mass_percent);
+    seq_msg_t s;
+    msg_t     m;
+    int       pick;
+    int       instrument;
+
+    s = '0;
+    s.seq = next_seq;
+    s.port = 4'($urandom);
+    s.injected = 1'($urandom);
+    s.firm = 12'($urandom);
+    s.priv_firm = 1'($urandom);
+    m = msg_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+
+    if (configured_list.size() != 0 && $urandom_range(0, 99) < 85) begin
+      instrument = configured_list[$urandom_range(0, configured_list.size()-1)];
+    end else begin
+      instrument = $urandom_range(0, NUM_INSTRUMENTS - 1);
+    end
+    m.instrument = INSTR_W'(instrument);
+
+    pick = $urandom_range(0, 99);
+    if (pick < walk_percent) begin
+      m.msg_type = MSG_CONTROL;
+      m.action   = CTL_SET_PHASE;
+      m.scope    = 1'b1;
+    end else if (pick < walk_percent + mass_percent) begin
+      m.msg_type = ($urandom_range(0, 1) == 0) ? MSG_MASS_CANCEL : MSG_CONTROL;
+      m.action   = CTL_KILL_SESSION;
+    end else begin
+      pick = $urandom_range(0, 99);
+      if (pick < 40) m.msg_type = MSG_ADD;
+      else if (pick < 58) m.msg_type = MSG_CANCEL;
+      else if (pick < 76) m.msg_type = MSG_REPLACE;
+      else if (pick < 80) m.msg_type = MSG_MASS_CANCEL;
+      else if (pick < 96) begin
+        m.msg_type = MSG_CONTROL;
+        m.scope    = 1'b0;
+      end else m.msg_type = 4'($urandom_range(0, 15));
+    end
+
+    // Prices mostly near the band, sometimes far off
+    pick = $urandom_range(0, 99);
+    if (pick < 85) begin
+      m.price = model_entry[instrument].base + 32'($urandom_range(0, 271)) - 32'd8;
+    end else if (pick < 90) begin
+      m.price = model_entry[instrument].base + 32'h8000_0000 + 32'($urandom_range(0, 255));
+    end
+
+    // Replaces usually name an order on the instrument's own lane
+    if (m.msg_type == MSG_REPLACE && $urandom_range(0, 99) < 80) begin
+      m.order_id[24:23] = model_entry[instrument].lane;
+    end
+    if (m.msg_type == MSG_CONTROL && m.action == 2'd3 && $urandom_range(0, 3) != 0) begin
+      m.action = 2'($urandom_range(0, 2));
+    end
+    if (m.msg_type == MSG_ADD && $urandom_range(0, 99) < 60) begin
+      m.tif       = TIF_REST;
+      m.post_only = 1'b0;
+    end
+
+    m.verdict = ($urandom_range(0, 99) < 15) ? 5'($urandom_range(1, 20)) : 5'd0;
+    s.msg = m;
+    next_seq++;
+    return s;
+  endfunction
+
+  // ==========================================================================
+  // Drivers
+  // ==========================================================================
+
+  seq_msg_t send_queue[$];
+
+  initial begin
+    sequenced.valid         = 1'b0;
+    sequenced.data          = '0;
+    sequenced.journal_ready = 1'b0;
+    instr_table.req         = 1'b0;
+    instr_table.write       = 1'b0;
+    instr_table.addr        = '0;
+    instr_table.wdata       = '0;
+    order.ready             = 1'b0;
+    direct.ready            = 1'b0;
+    lane_ready              = '0;
+    cfg.lane_enable         = '0;
+    cfg.run                 = 1'b0;
+  end
+
+  // Sequencer and reset: one block, so reset release and the first message
+  // after it land in the same cycle without a race
+  int       reset_cycles = 5;
+  logic     fired = 1'b0;
+  logic     first_message = 1'b0;
+  logic     first_pending = 1'b0;
+  seq_msg_t first_data;
+
+  always @(negedge clk) begin
+    if (reset_cycles > 0) begin
+      if (rst_n) clear_model();
+      rst_n                   = 1'b0;
+      sequenced.valid         = 1'b0;
+      sequenced.journal_ready = 1'b0;
+      fired                   = 1'b0;
+      reset_cycles--;
+      if (reset_cycles == 0) begin
+        rst_n = 1'b1;
+        if (first_message) begin
+          first_pending           = 1'b1;
+          sequenced.valid         = 1'b1;
+          sequenced.data          = first_data;
+          sequenced.journal_ready = 1'b1;
+          first_message           = 1'b0;
+        end
+      end
+    end else begin
+      if (fired) begin
+        sequenced.valid = 1'b0;
+        fired           = 1'b0;
+      end
+      sequenced.journal_ready = $urandom_range(0, 99) < journal_percent;
+      if (!sequenced.valid && send_queue.size() != 0 && $urandom_range(0, 99) < valid_percent) begin
+        sequenced.valid = 1'b1;
+        sequenced.data  = send_queue.pop_front();
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && first_pending) begin
+      if (!sequenced.fire) begin
+        $error("message in the first cycle after reset not taken");
+        errors++;
+      end
+      first_pending = 1'b0;
+    end
+    if (rst_n && sequenced.fire) begin
+      model_message(sequenced.data);
+      fired = 1'b1;
+    end
+  end
+
+  // Sinks
+  always @(negedge clk) begin
+    order.ready  <= $urandom_range(0, 99) < ready_percent;
+    direct.ready <= $urandom_range(0, 99) < ready_percent;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_ready[l] <= $urandom_range(0, 99) < ready_percent;
+    end
+  end
+
+  // ==========================================================================
+  // Monitors
+  // ==========================================================================
+
+  function automatic void check_tag(int tag, string what);
+    if (tag < last_tag) begin
+      $error("%s out of drain order (tag %0d after %0d)", what, tag, last_tag);
+      errors++;
+    end
+    last_tag = tag;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      if (order.valid && order.ready) begin
+        last_progress = cycle;
+        if (expect_order.size() == 0) begin
+          $error("unexpected order entry %p", order.entry);
+          errors++;
+        end else begin
+          order_entry_t want;
+          want = expect_order.pop_front();
+          if (order.entry !== want) begin
+            $error("order entry %p, expected %p", order.entry, want);
+            $display("  instrument %0d model phase %0d conf %b, design phase %0d conf %b",
+                     u_dut.direct_event_q.instrument,
+                     model_entry[u_dut.direct_event_q.instrument].phase,
+                     model_configured[u_dut.direct_event_q.instrument],
+                     u_dut.phase[u_dut.direct_event_q.instrument],
+                     u_dut.configured[u_dut.direct_event_q.instrument]);
+            errors++;
+          end
+        end
+      end
+
+      if (direct.valid && direct.ready) begin
+        last_progress = cycle;
+        if (expect_direct.size() == 0) begin
+          $error("unexpected direct event %p", direct.evt);
+          errors++;
+        end else begin
+          event_t want;
+          want = expect_direct.pop_front();
+          check_tag(expect_direct_tag.pop_front(), "direct event");
+          if (direct.evt !== want) begin
+            $error("direct event %p, expected %p", direct.evt, want);
+            errors++;
+          end
+        end
+      end
+
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (lane_valid[l] && lane_ready[l]) begin
+          last_progress = cycle;
+          if (expect_lane[l].size() == 0) begin
+            $error("unexpected lane %0d command %p", l, lane_cmd[l]);
+            errors++;
+          end else begin
+            lane_cmd_t want;
+            want = expect_lane[l].pop_front();
+            check_tag(expect_lane_tag[l].pop_front(), $sformatf("lane %0d command", l));
+            if (lane_cmd[l] !== want) begin
+              $error("lane %0d command %p, expected %p", l, lane_cmd[l], want);
+              errors++;
+            end
+          end
+        end
+      end
+
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (lane_cfg_write[l]) begin
+          if (expect_cfg.size() == 0) begin
+            $error("unexpected table copy write on lane %0d", l);
+            errors++;
+          end else begin
+            logic [63:0] want;
+            want = expect_cfg.pop_front();
+            if ({8'(l), lane_cfg_local[l], 6'd0, lane_cfg_instrument[l], lane_cfg_base[l]} !== want) begin
+              $error("lane %0d table copy write %h, expected %h", l, {8'(l), lane_cfg_local[l],
+                                                                      6'd0, lane_cfg_instrument[l],
+                                                                      lane_cfg_base[l]}, want);
+              errors++;
+            end
+          end
+        end
+      end
+
+      if (sequenced.fire) last_progress = cycle;
+    end
+
+    if (cycle - last_progress > WATCHDOG_CYCLES || cycle > MAX_CYCLES) begin
+      $error("watchdog: no progress since cycle %0d", last_progress);
+      $display("queues: send %0d order %0d direct %0d lanes %b cfg %0d, req %b ack %b",
+               send_queue.size(), expect_order.size(), expect_direct.size(), lanes_pending(),
+               expect_cfg.size(), instr_table.req, instr_table.ack);
+      $display("dut: read %b band %b issue %b walk %s idle %b", u_dut.read_valid, u_dut.band_valid,
+               u_dut.issue_valid, u_dut.u_walk.state.name(), cfg.router_idle);
+      $display(
+          "issue: type %0d action %0d scope %b verdict %0d walk %b dcount %0d sent %0d lanes %b sent %b order %b upd %b/%b/%b",
+          u_dut.msg.msg_type, u_dut.msg.action, u_dut.msg.scope, u_dut.msg.verdict, u_dut.plan_walk,
+          u_dut.plan_direct_count, u_dut.sent_direct, u_dut.plan_lanes, u_dut.sent_lanes,
+          u_dut.sent_order, u_dut.update_done, u_dut.plan_phase_update, u_dut.plan_ref_update);
+      $display("outputs: order %b direct %b lanes %b all_free %b", u_dut.order_valid_q,
+               u_dut.direct_valid_q, u_dut.lane_valid_q, u_dut.all_free);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // ==========================================================================
+  // Table window
+  // ==========================================================================
+
+  task automatic table_access(input logic write, input int addr,
+                              input logic [TABLE_DATA_W-1:0] wdata,
+                              output logic [TABLE_DATA_W-1:0] rdata);
+    @(negedge clk);
+    instr_table.req   = 1'b1;
+    instr_table.write = write;
+    instr_table.addr  = INSTR_W'(addr);
+    instr_table.wdata = wdata;
+    do @(posedge clk); while (!instr_table.ack);
+    rdata = instr_table.rdata;
+    last_progress = cycle;
+    @(negedge clk);
+    instr_table.req = 1'b0;
+  endtask
+
+  task automatic table_write(int addr, logic configured, instr_entry_t entry);
+    logic [TABLE_DATA_W-1:0] unused_rdata;
+    model_configured[addr] = configured;
+    model_entry[addr]      = entry;
+    if (int'(entry.lane) < NUM_LANES) begin
+      expect_cfg.push_back({8'(entry.lane), entry.local_index, 6'd0, INSTR_W'(addr), entry.base});
+    end
+    table_access(1'b1, addr, {configured, entry}, unused_rdata);
+  endtask
+
+  task automatic table_check(int addr);
+    logic [TABLE_DATA_W-1:0] rdata;
+    table_access(1'b0, addr, '0, rdata);
+    if (rdata[INSTR_ENTRY_W] !== model_configured[addr]) begin
+      $error("instrument %0d configured %b, expected %b", addr, rdata[INSTR_ENTRY_W],
+             model_configured[addr]);
+      errors++;
+    end else if (model_configured[addr] && rdata[INSTR_ENTRY_W-1:0] !== model_entry[addr]) begin
+      $error("instrument %0d entry %h, expected %h", addr, rdata[INSTR_ENTRY_W-1:0],
+             model_entry[addr]);
+      errors++;
+    end
+  endtask
+
+  // During traffic only lane, local index, base and the configured flag are
+  // fixed, because phase and reference change in-band
+  task automatic table_check_static();
+    logic         [TABLE_DATA_W-1:0] rdata;
+    instr_entry_t                    entry;
+    int                              addr;
+    addr = configured_list[$urandom_range(0, configured_list.size()-1)];
+    repeat ($urandom_range(0, 6)) @(negedge clk);
+    table_access(1'b0, addr, '0, rdata);
+    entry = rdata[INSTR_ENTRY_W-1:0];
+    if (rdata[INSTR_ENTRY_W] !== 1'b1 || entry.lane !== model_entry[addr].lane ||
+        entry.local_index !== model_entry[addr].local_index ||
+        entry.base !== model_entry[addr].base) begin
+      $error("instrument %0d read during traffic %h, expected %h", addr, rdata, {
+             1'b1, model_entry[addr]});
+      errors++;
+    end
+    table_reads++;
+  endtask
+
+  task automatic load_table(int count);
+    int picked[int];
+    configured_list.delete();
+    for (int n = 0; n < count; n++) begin
+      int addr;
+      addr = $urandom_range(0, NUM_INSTRUMENTS - 1);
+      if (!picked.exists(addr)) begin
+        picked[addr] = 1;
+        configured_list.push_back(addr);
+        table_write(addr, 1'b1, random_entry());
+      end
+    end
+    // A few writes that leave an entry unconfigured
+    for (int n = 0; n < 8; n++) begin
+      int addr;
+      addr = $urandom_range(0, NUM_INSTRUMENTS - 1);
+      if (!picked.exists(addr)) begin
+        picked[addr] = 1;
+        table_write(addr, 1'b0, random_entry());
+      end
+    end
+  endtask
+
+  task automatic check_table();
+    foreach (configured_list[n]) table_check(configured_list[n]);
+    for (int n = 0; n < 16; n++) table_check($urandom_range(0, NUM_INSTRUMENTS - 1));
+  endtask
+
+  // ==========================================================================
+  // Sequences
+  // ==========================================================================
+
+  function automatic logic lanes_pending();
+    for (int l = 0; l < NUM_LANES; l++) if (expect_lane[l].size() != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic wait_drained();
+    while (send_queue.size() != 0 || sequenced.valid || expect_order.size() != 0 ||
+           expect_direct.size() != 0 || !cfg.router_idle || lanes_pending() ||
+           expect_cfg.size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic send(int count, int walk_percent, int mass_percent);
+    for (int n = 0; n < count; n++)
+      send_queue.push_back(random_message(walk_percent, mass_percent));
+  endtask
+
+  task automatic send_walk(logic [1:0] new_phase);
+    seq_msg_t s;
+    s              = random_message(0, 0);
+    s.msg.msg_type = MSG_CONTROL;
+    s.msg.action   = CTL_SET_PHASE;
+    s.msg.scope    = 1'b1;
+    s.msg.phase    = new_phase;
+    s.msg.verdict  = '0;
+    send_queue.push_back(s);
+  endtask
+
+  function automatic void clear_model();
+    send_queue.delete();
+    expect_order.delete();
+    expect_direct.delete();
+    expect_direct_tag.delete();
+    expect_cfg.delete();
+    for (int l = 0; l < NUM_LANES; l++) begin
+      expect_lane[l].delete();
+      expect_lane_tag[l].delete();
+    end
+    model_configured = '0;
+    configured_list.delete();
+    last_tag = 0;
+  endfunction
+
+  task automatic do_reset(int cycles, logic with_message);
+    if (with_message) begin
+      first_data = random_message(0, 0);
+      first_data.msg.msg_type = MSG_CANCEL;
+      first_data.msg.verdict = '0;
+      first_message = 1'b1;
+    end
+    reset_cycles = cycles + 1;
+    while (reset_cycles != 0) @(posedge clk);
+  endtask
+
+  initial begin
+    errors           = 0;
+    cycle            = 0;
+    last_progress    = 0;
+    message_count    = 0;
+    last_tag         = 0;
+    next_seq         = 64'h0000_0001_0000_0000 + 64'($urandom);
+    model_configured = '0;
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) model_entry[i] = '0;
+    $display("tb_router: test %s, %0d lanes", test_name, NUM_LANES);
+
+    while (reset_cycles != 0) @(posedge clk);
+
+    case (test_name)
+
+      "random": begin
+        for (int segment = 0; segment < 3; segment++) begin
+          lane_enable     = 4'($urandom_range(1, 15));
+          cfg.lane_enable = lane_enable;
+          load_table(250);
+          check_table();
+          send(messages / 3, 1, 4);
+          while (send_queue.size() != 0) table_check_static();
+          wait_drained();
+          check_table();
+        end
+      end
+
+      "walk": begin
+        lane_enable     = 4'hF;
+        cfg.lane_enable = lane_enable;
+        ready_percent   = 35;
+        load_table(700);
+        send_walk(PHASE_OPEN);
+        send(50, 0, 0);
+        send_walk(PHASE_PREOPEN);
+        send_walk(PHASE_PREOPEN);
+        send(50, 0, 0);
+        send_walk(PHASE_OPEN);
+        wait_drained();
+        lane_enable     = 4'b0110;
+        cfg.lane_enable = lane_enable;
+        send_walk(PHASE_HALTED);
+        send_walk(PHASE_OPEN);
+        send(100, 2, 2);
+        wait_drained();
+        lane_enable     = 4'b0000;
+        cfg.lane_enable = lane_enable;
+        send_walk(PHASE_CLOSED);
+        send(20, 0, 5);
+        wait_drained();
+        check_table();
+      end
+
+      "mass_disabled": begin
+        lane_enable     = 4'b1011;
+        cfg.lane_enable = lane_enable;
+        load_table(300);
+        send(messages, 1, 25);
+        wait_drained();
+        check_table();
+      end
+
+      "reset": begin
+        lane_enable     = 4'hF;
+        cfg.lane_enable = lane_enable;
+        load_table(200);
+        send(400, 1, 4);
+        repeat (300) @(posedge clk);
+        do_reset(3, 1'b1);
+        wait_drained();
+        load_table(200);
+        send(400, 1, 4);
+        repeat (150) @(posedge clk);
+        do_reset(1, 1'b0);
+        load_table(200);
+        send(600, 1, 4);
+        wait_drained();
+        check_table();
+      end
+
+      "rate": begin
+        int fires;
+        int start;
+        int latency;
+        lane_enable     = 4'hF;
+        cfg.lane_enable = lane_enable;
+        ready_percent   = 100;
+        journal_percent = 100;
+        valid_percent   = 100;
+        load_table(300);
+        wait_drained();
+
+        // Unloaded latency of one add, from release to the lane command
+        begin
+          seq_msg_t s;
+          int       instrument;
+          instrument = configured_list[0];
+          s = random_message(0, 0);
+          s.msg.msg_type   = MSG_ADD;
+          s.msg.verdict    = '0;
+          s.msg.instrument = INSTR_W'(instrument);
+          send_queue.push_back(s);
+          while (!sequenced.fire) @(posedge clk);
+          start = cycle;
+          @(posedge clk);
+          while (!(order.valid || direct.valid || lane_valid != '0)) @(posedge clk);
+          latency = cycle - start;
+          $display("tb_router: release to first output %0d cycles", latency);
+          if (latency > 5) begin
+            $error("latency %0d cycles above 5", latency);
+            errors++;
+          end
+        end
+        wait_drained();
+
+        // Sustained rate of adds, cancels and replaces
+        for (int n = 0; n < 2000; n++) begin
+          seq_msg_t s;
+          s = random_message(0, 0);
+          s.msg.msg_type = (n % 3 == 0) ? MSG_ADD : (n % 3 == 1) ? MSG_CANCEL : MSG_REPLACE;
+          send_queue.push_back(s);
+        end
+        fires = 0;
+        start = cycle;
+        while (send_queue.size() != 0) begin
+          @(posedge clk);
+          if (sequenced.fire) fires++;
+        end
+        $display("tb_router: %0d messages in %0d cycles", fires, cycle - start);
+        if (2 * fires < cycle - start - 4) begin
+          $error("router below one message per two cycles");
+          errors++;
+        end
+        wait_drained();
+      end
+
+      default: begin
+        $error("unknown test %s", test_name);
+        errors++;
+      end
+
+    endcase
+
+    $display("tb_router: %0d messages, %0d cycles, %0d table reads in traffic", message_count,
+             cycle, table_reads);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/csr/hsm_csr.sv

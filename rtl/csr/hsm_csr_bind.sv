@@ -1,0 +1,24 @@
+// ============================================================================
+// hsm_csr_bind.sv : checker bind of the register block
+// ============================================================================
+
+bind hsm_csr hsm_csr_chk u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .psel         (apb.psel),
+    .penable      (apb.penable),
+    .pready       (apb.pready),
+    .pslverr      (apb.pslverr),
+    .sess_req     (sess_req_port),
+    .sess_ack     (sess_ack),
+    .sess_write   (sess_write_q),
+    .sess_index   (sess_index_q),
+    .instr_req    (instr_req_q),
+    .instr_ack    (instr_table.ack),
+    .instr_write  (instr_write_q),
+    .instr_index  (instr_index_q),
+    .kill_req     (kill_req_q),
+    .kill_ack     (cfg.kill_ack),
+    .seq_base_load(seq_base_load_q),
+    .jrn_retry    (jrn_retry_q)
+);

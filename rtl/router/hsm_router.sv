@@ -1,0 +1,848 @@
+// ============================================================================
+// hsm_router.sv : instrument table, checks and lane routing
+// ============================================================================
+
+module hsm_router
+  import hsm_pkg::*;
+#(
+    parameter int NUM_LANES        = FULL_LANES,
+    parameter int LANE_INSTRUMENTS = FULL_LANE_INSTR
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+          hsm_seq_if.router      in,
+          hsm_lane_cmd_if.router lanes      [NUM_LANES],
+          hsm_order_if.router    order,
+          hsm_event_if.source    direct,
+          hsm_table_if.unit      instr_table,
+          hsm_cfg_if.router      cfg
+);
+
+  // ==========================================================================
+  // Parameters and types
+  // ==========================================================================
+
+  localparam int INPUT_DEPTH = 2;
+  localparam int INPUT_COUNT_W = $clog2(INPUT_DEPTH + 1);
+  localparam logic [MAX_LANES-1:0] LANES_PRESENT = MAX_LANES'((1 << NUM_LANES) - 1);
+
+  if (NUM_LANES < 1 || NUM_LANES > MAX_LANES || LANE_INSTRUMENTS > MAX_LANE_INSTR) begin : g_bad_size
+    $error("hsm_router: unsupported NUM_LANES or LANE_INSTRUMENTS");
+  end
+
+  // The phase lives in flops, so the RAM word holds the rest of the entry
+  typedef struct packed {
+    logic [PRICE_W-1:0]       ref_price;
+    logic [PRICE_W-1:0]       base;
+    logic [LOCAL_INSTR_W-1:0] local_index;
+    logic [LANE_W-1:0]        lane;
+  } table_word_t;
+
+  localparam int WORD_W = $bits(table_word_t);
+
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  // Input FIFO
+  seq_msg_t                                head;
+  logic                                    head_valid;
+  logic                                    head_pop;
+  logic                                    head_read;
+  logic                                    head_serial;
+  logic         [  INPUT_COUNT_W-1:0]      input_count;
+
+  // Table storage
+  logic         [NUM_INSTRUMENTS-1:0]      configured;
+  logic         [NUM_INSTRUMENTS-1:0][1:0] phase;
+  logic                                    ram_ce;
+  logic                                    ram_we;
+  logic         [        INSTR_W-1:0]      ram_addr;
+  table_word_t                             ram_wdata;
+  table_word_t                             ram_rdata;
+
+  // Register window
+  logic         [        INSTR_W-1:0]      table_addr;
+  logic                                    table_grant;
+  logic                                    table_write;
+  logic                                    table_ack_q;
+  logic                                    table_configured_q;
+  logic         [                1:0]      table_phase_q;
+  logic                                    ram_hold;
+  logic                                    wdata_configured;
+  instr_entry_t                            wdata_entry;
+
+  // Read stage
+  logic                                    read_valid;
+  logic                                    read_advance;
+  logic                                    read_used_ram;
+  logic                                    read_serial;
+  seq_msg_t                                read_msg;
+  logic                                    read_configured;
+  logic         [                1:0]      read_phase;
+
+  // Band stage
+  logic                                    band_valid;
+  logic                                    band_advance;
+  logic                                    band_serial;
+  seq_msg_t                                band_msg;
+  logic                                    band_configured;
+  logic         [                1:0]      band_phase;
+  table_word_t                             band_word;
+  logic         [          PRICE_W:0]      band_diff;
+
+  // Issue stage
+  logic                                    issue_valid;
+  logic                                    issue_serial;
+  seq_msg_t                                issue_msg;
+  logic                                    issue_configured;
+  logic         [                1:0]      issue_phase;
+  table_word_t                             issue_word;
+  logic         [        LEVEL_W-1:0]      issue_level;
+  logic                                    issue_in_band;
+  logic                                    issue_done;
+  logic         [                1:0]      sent_direct;
+  logic         [      MAX_LANES-1:0]      sent_lanes;
+  logic                                    sent_order;
+  logic                                    update_done;
+
+  // Plan of the message in the issue stage
+  msg_t                                    msg;
+  order_id_t                               msg_order_id;
+  logic         [      MAX_LANES-1:0]      lanes_on;
+  logic                                    table_lane_on;
+  logic                                    order_lane_on;
+  logic                                    plan_reject;
+  logic         [       REASON_W-1:0]      plan_reason;
+  logic         [                1:0]      plan_direct_count;
+  event_t                                  plan_event         [2];
+  logic         [      MAX_LANES-1:0]      plan_lanes;
+  lane_cmd_t                               plan_cmd;
+  logic                                    plan_special;
+  logic         [         LANE_W-1:0]      plan_special_lane;
+  lane_cmd_t                               plan_special_cmd;
+  logic                                    plan_walk;
+  logic                                    plan_phase_update;
+  logic                                    plan_ref_update;
+  logic         [        LEVEL_W-1:0]      add_level;
+
+  // Issue sequencing
+  logic                                    direct_left;
+  logic         [      MAX_LANES-1:0]      lanes_left;
+  logic         [         LANE_W-1:0]      next_lane;
+  logic                                    all_free;
+  logic                                    direct_free;
+  logic         [      MAX_LANES-1:0]      lane_free;
+  logic                                    order_free;
+  logic                                    load_order;
+  logic                                    load_direct;
+  logic                                    load_lane;
+  logic         [         LANE_W-1:0]      load_lane_index;
+  event_t                                  next_event;
+  lane_cmd_t                               next_cmd;
+  logic                                    update_now;
+  logic                                    phase_update;
+  logic                                    ref_write;
+  order_entry_t                            order_next;
+
+  // Walk
+  logic         [        INSTR_W-1:0]      walk_index;
+  logic         [         LANE_W-1:0]      walk_lane;
+  logic                                    walk_active;
+  logic                                    walk_read;
+  logic                                    walk_eval;
+  logic                                    walk_commit;
+  event_t                                  walk_event;
+  lane_cmd_t                               walk_cmd;
+  logic                                    walk_load_direct;
+  logic                                    walk_load_lane;
+
+  // Outputs
+  logic                                    order_valid_q;
+  order_entry_t                            order_entry_q;
+  logic                                    direct_valid_q;
+  event_t                                  direct_event_q;
+  logic         [      NUM_LANES-1:0]      lane_valid_q;
+  lane_cmd_t    [      NUM_LANES-1:0]      lane_cmd_q;
+  logic         [      NUM_LANES-1:0]      lane_ready;
+  logic         [      NUM_LANES-1:0]      cfg_write_q;
+  logic         [  LOCAL_INSTR_W-1:0]      cfg_local_q;
+  logic         [        INSTR_W-1:0]      cfg_instrument_q;
+  logic         [        PRICE_W-1:0]      cfg_base_q;
+
+  // ==========================================================================
+  // Input FIFO
+  // ==========================================================================
+
+  hsm_fifo_flop #(
+      .WIDTH(SEQ_MSG_W),
+      .DEPTH(INPUT_DEPTH)
+  ) u_input (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in.fire),
+      .in_ready (in.router_ready),
+      .in_data  (in.data),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head),
+      .count    (input_count)
+  );
+
+  // Messages that read the table
+  always_comb begin
+    head_read   = 1'b0;
+    head_serial = 1'b0;
+    if (head.msg.verdict == '0) begin
+      case (head.msg.msg_type)
+        MSG_ADD, MSG_REPLACE: head_read = 1'b1;
+        MSG_CONTROL: begin
+          head_serial = (head.msg.action == CTL_SET_PHASE) || (head.msg.action == CTL_SET_REFERENCE);
+          head_read = (head.msg.action == CTL_SET_REFERENCE) ||
+              ((head.msg.action == CTL_SET_PHASE) && !head.msg.scope);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // A phase or reference change holds later messages until the table is
+  // updated, so they read it in sequence order.
+  assign head_pop = head_valid && (!read_valid || read_advance) &&
+      !((read_valid && read_serial) || (band_valid && band_serial) ||
+        (issue_valid && issue_serial)) && !(head_read && table_grant);
+
+  // ==========================================================================
+  // Instrument table
+  // ==========================================================================
+
+  assign table_addr = instr_table.addr;
+  assign wdata_configured = instr_table.wdata[INSTR_ENTRY_W];
+  assign wdata_entry = instr_table.wdata[INSTR_ENTRY_W-1:0];
+
+  // Read data stays on the RAM output until the next read, so the window
+  // waits while a stage still needs it.
+  assign ram_hold = (read_valid && read_used_ram && !read_advance) || walk_eval;
+  assign table_grant = instr_table.req && !table_ack_q && !ram_hold;
+  assign table_write = table_grant && instr_table.write;
+
+  assign ram_ce = table_grant || (head_pop && head_read) || walk_read || ref_write;
+  assign ram_we = table_write || ref_write;
+
+  always_comb begin
+    ram_addr  = head.msg.instrument;
+    ram_wdata = issue_word;
+    if (table_grant) begin
+      ram_addr = table_addr;
+      ram_wdata = table_word_t'({
+        wdata_entry.ref_price, wdata_entry.base, wdata_entry.local_index, wdata_entry.lane
+      });
+    end else if (walk_read) begin
+      ram_addr = walk_index;
+    end else if (ref_write) begin
+      ram_addr            = msg.instrument;
+      ram_wdata.ref_price = msg.price;
+    end
+  end
+
+  hsm_ram_sp #(
+      .DEPTH  (NUM_INSTRUMENTS),
+      .SLICE_W(WORD_W),
+      .SLICES (1)
+  ) u_table (
+      .clk  (clk),
+      .ce   (ram_ce),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // Configured flags and phases
+  for (genvar i = 0; i < NUM_INSTRUMENTS; i++) begin : g_entry
+
+    logic write_here;
+    logic phase_here;
+
+    assign write_here = table_write && (table_addr == INSTR_W'(i));
+    assign phase_here = write_here || (phase_update && (msg.instrument == INSTR_W'(i))) ||
+        (walk_commit && configured[i]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        configured[i] <= 1'b0;
+      end else if (write_here) begin
+        configured[i] <= wdata_configured;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (phase_here) begin
+        phase[i] <= write_here ? wdata_entry.phase : msg.phase;
+      end
+    end
+
+  end
+
+  // Window acknowledge, one cycle after the RAM access
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_ack_q <= 1'b0;
+    end else if (table_grant || table_ack_q) begin
+      table_ack_q <= table_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_grant && !instr_table.write) begin
+      table_configured_q <= configured[table_addr];
+      table_phase_q      <= phase[table_addr];
+    end
+  end
+
+  assign instr_table.ack = table_ack_q;
+  assign instr_table.rdata = {
+    table_configured_q,
+    table_phase_q,
+    ram_rdata.ref_price,
+    ram_rdata.base,
+    ram_rdata.local_index,
+    ram_rdata.lane
+  };
+
+  // Lane copy of the table
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_write_q <= '0;
+    end else if (table_write || (cfg_write_q != '0)) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        cfg_write_q[l] <= table_write && (wdata_entry.lane == LANE_W'(l));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_write) begin
+      cfg_local_q      <= wdata_entry.local_index;
+      cfg_instrument_q <= table_addr;
+      cfg_base_q       <= wdata_entry.base;
+    end
+  end
+
+  // ==========================================================================
+  // Read stage
+  // ==========================================================================
+
+  assign read_advance = read_valid && (!band_valid || band_advance);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+    end else if (head_pop || read_advance) begin
+      read_valid <= head_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_pop) begin
+      read_msg        <= head;
+      read_used_ram   <= head_read;
+      read_serial     <= head_serial;
+      read_configured <= configured[head.msg.instrument];
+      read_phase      <= phase[head.msg.instrument];
+    end
+  end
+
+  // ==========================================================================
+  // Band stage
+  // ==========================================================================
+
+  assign band_advance = band_valid && !issue_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      band_valid <= 1'b0;
+    end else if (read_advance || band_advance) begin
+      band_valid <= read_advance;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_advance) begin
+      band_msg        <= read_msg;
+      band_serial     <= read_serial;
+      band_configured <= read_configured;
+      band_phase      <= read_phase;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_advance && read_used_ram) begin
+      band_word <= ram_rdata;
+    end
+  end
+
+  // Level of the price, signed and one bit wider than a price
+  assign band_diff = {band_msg.msg.price[PRICE_W-1], band_msg.msg.price} -
+      {band_word.base[PRICE_W-1], band_word.base};
+
+  // ==========================================================================
+  // Issue stage
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid <= 1'b0;
+    end else if (band_advance || issue_done) begin
+      issue_valid <= band_advance;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (band_advance) begin
+      issue_msg        <= band_msg;
+      issue_serial     <= band_serial;
+      issue_configured <= band_configured;
+      issue_phase      <= band_phase;
+      issue_word       <= band_word;
+      issue_level      <= band_diff[LEVEL_W-1:0];
+      issue_in_band    <= band_diff[PRICE_W:LEVEL_W] == '0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Checks and plan
+  // --------------------------------------------------------------------------
+
+  assign msg = issue_msg.msg;
+  assign msg_order_id = msg.order_id[ORDER_ID_W-1:0];
+  assign lanes_on = cfg.lane_enable & LANES_PRESENT;
+  assign table_lane_on = lanes_on[issue_word.lane];
+  assign order_lane_on = lanes_on[msg_order_id.lane];
+  assign add_level = msg.market ? (msg.side == SIDE_BUY ? '1 : '0) : issue_level;
+
+  always_comb begin
+    plan_reject              = 1'b0;
+    plan_reason              = RSN_NONE;
+    plan_direct_count        = 2'd0;
+    plan_event[0]            = '0;
+    plan_event[1]            = '0;
+    plan_lanes               = '0;
+    plan_cmd                 = '0;
+    plan_special             = 1'b0;
+    plan_special_lane        = issue_word.lane;
+    plan_special_cmd         = '0;
+    plan_walk                = 1'b0;
+    plan_phase_update        = 1'b0;
+    plan_ref_update          = 1'b0;
+
+    plan_cmd.last            = 1'b1;
+    plan_cmd.session         = msg.session;
+    plan_cmd.firm            = issue_msg.firm;
+    plan_cmd.priv_firm       = issue_msg.priv_firm;
+    plan_cmd.client_id       = msg.client_id;
+
+    plan_event[0].last       = 1'b1;
+    plan_event[0].session    = msg.session;
+    plan_event[0].instrument = msg.instrument;
+    plan_event[0].client_id  = msg.client_id;
+    plan_event[1].last       = 1'b1;
+    plan_event[1].instrument = msg.instrument;
+
+    if (msg.verdict != RSN_NONE) begin
+      plan_reject = 1'b1;
+      plan_reason = msg.verdict;
+    end else begin
+      case (msg.msg_type)
+
+        MSG_ADD: begin
+          if (!issue_configured) begin
+            plan_reject = 1'b1;
+            plan_reason = RSN_UNKNOWN_INSTRUMENT;
+          end else if (!table_lane_on) begin
+            plan_reject = 1'b1;
+            plan_reason = RSN_LANE_DISABLED;
+          end else if ((issue_phase == PHASE_CLOSED) || ((issue_phase != PHASE_OPEN) &&
+                       ((msg.tif == TIF_IOC) || (msg.tif == TIF_FOK) || msg.post_only))) begin
+            plan_reject = 1'b1;
+            plan_reason = RSN_PHASE;
+          end else if (!msg.market && !issue_in_band) begin
+            plan_reject = 1'b1;
+            plan_reason = RSN_OUT_OF_BAND;
+          end else begin
+            plan_lanes[issue_word.lane] = 1'b1;
+            plan_cmd.op                 = CMD_ADD;
+            plan_cmd.match              = issue_phase == PHASE_OPEN;
+            plan_cmd.local_instr        = issue_word.local_index;
+            plan_cmd.instrument         = msg.instrument;
+            plan_cmd.base               = issue_word.base;
+            plan_cmd.ref_price          = issue_word.ref_price;
+            plan_cmd.side               = msg.side;
+            plan_cmd.market             = msg.market;
+            plan_cmd.tif                = msg.tif;
+            plan_cmd.post_only          = msg.post_only;
+            plan_cmd.stp                = msg.stp;
+            plan_cmd.level              = add_level;
+            plan_cmd.quantity           = msg.quantity;
+            plan_cmd.display            = msg.display;
+          end
+        end
+
+        MSG_CANCEL: begin
+          if (!order_lane_on) begin
+            plan_reject = 1'b1;
+            plan_reason = RSN_UNKNOWN_ORDER;
+          end else begin
+            plan_lanes[msg_order_id.lane] = 1'b1;
+            plan_cmd.op                   = CMD_CANCEL;
+            plan_cmd.instrument           = msg.instrument;
+            plan_cmd.order_id             = msg_order_id;
+          end
+        end
+
+        MSG_REPLACE: begin
+          if (!issue_configured) begin
+            plan_reject = 1'b1;
+            plan_reason = RSN_UNKNOWN_INSTRUMENT;
+          end else if (!table_lane_on) begin
+            plan_reject = 1'b1;
+            plan_reason = RSN_LANE_DISABLED;
+          end else if (issue_word.lane != msg_order_id.lane) begin
+            plan_reject = 1'b1;
+            plan_reason = RSN_INSTRUMENT_MISMATCH;
+          end else if (issue_phase == PHASE_CLOSED) begin
+            plan_reject = 1'b1;
+            plan_reason = RSN_PHASE;
+          end else if (!issue_in_band) begin
+            plan_reject = 1'b1;
+            plan_reason = RSN_OUT_OF_BAND;
+          end else begin
+            plan_lanes[issue_word.lane] = 1'b1;
+            plan_cmd.op                 = CMD_REPLACE;
+            plan_cmd.match              = issue_phase == PHASE_OPEN;
+            plan_cmd.local_instr        = issue_word.local_index;
+            plan_cmd.instrument         = msg.instrument;
+            plan_cmd.base               = issue_word.base;
+            plan_cmd.ref_price          = issue_word.ref_price;
+            plan_cmd.post_only          = msg.post_only;
+            plan_cmd.stp                = msg.stp;
+            plan_cmd.level              = issue_level;
+            plan_cmd.quantity           = msg.quantity;
+            plan_cmd.order_id           = msg_order_id;
+          end
+        end
+
+        MSG_MASS_CANCEL: begin
+          plan_direct_count        = 2'd1;
+          plan_event[0].kind       = EVT_MASS_ACK;
+          plan_event[0].instrument = '0;
+          plan_lanes               = lanes_on;
+          plan_cmd.op              = CMD_MASS_CANCEL;
+          plan_cmd.mass_scope      = msg.scope;
+          plan_cmd.mass_target     = msg_target(msg);
+        end
+
+        MSG_CONTROL: begin
+          case (msg.action)
+            CTL_SET_PHASE: begin
+              if (msg.scope) begin
+                plan_walk         = 1'b1;
+                plan_direct_count = 2'd1;
+                plan_lanes        = lanes_on;
+              end else if (!issue_configured) begin
+                plan_reject = 1'b1;
+                plan_reason = RSN_UNKNOWN_INSTRUMENT;
+              end else begin
+                plan_direct_count = 2'd2;
+                plan_event[0].kind = EVT_CONTROL_ACK;
+                plan_event[0].last = 1'b0;
+                plan_event[1].kind = EVT_PHASE;
+                plan_event[1].phase = msg.phase;
+                plan_lanes = lanes_on;
+                plan_cmd = '0;
+                plan_cmd.op = CMD_END;
+                plan_cmd.last = 1'b1;
+                plan_phase_update = 1'b1;
+                plan_special          = table_lane_on && (issue_phase != PHASE_OPEN) &&
+                    (msg.phase == PHASE_OPEN);
+                plan_special_cmd.op = CMD_UNCROSS;
+                plan_special_cmd.last = 1'b1;
+                plan_special_cmd.match = 1'b1;
+                plan_special_cmd.local_instr = issue_word.local_index;
+                plan_special_cmd.instrument = msg.instrument;
+                plan_special_cmd.base = issue_word.base;
+                plan_special_cmd.ref_price = issue_word.ref_price;
+              end
+            end
+            CTL_SET_REFERENCE: begin
+              if (!issue_configured) begin
+                plan_reject = 1'b1;
+                plan_reason = RSN_UNKNOWN_INSTRUMENT;
+              end else begin
+                plan_direct_count   = 2'd2;
+                plan_event[0].kind  = EVT_CONTROL_ACK;
+                plan_event[0].last  = 1'b0;
+                plan_event[1].kind  = EVT_REFERENCE;
+                plan_event[1].price = msg.price;
+                plan_ref_update     = 1'b1;
+              end
+            end
+            CTL_KILL_SESSION: begin
+              plan_direct_count    = 2'd1;
+              plan_event[0].kind   = EVT_CONTROL_ACK;
+              plan_lanes           = lanes_on;
+              plan_cmd.op          = CMD_MASS_CANCEL;
+              plan_cmd.mass_scope  = SCOPE_SESSION;
+              plan_cmd.mass_target = msg_target(msg);
+              plan_cmd.kill        = 1'b1;
+            end
+            default: begin
+              plan_reject = 1'b1;
+              plan_reason = RSN_BAD_FIELD;
+            end
+          endcase
+        end
+
+        default: begin
+          plan_reject = 1'b1;
+          plan_reason = RSN_UNKNOWN_TYPE;
+        end
+
+      endcase
+    end
+
+    // Rejects answer on the direct path only
+    if (plan_reject) begin
+      plan_direct_count        = 2'd1;
+      plan_lanes               = '0;
+      plan_event[0]            = '0;
+      plan_event[0].kind       = EVT_REJECT;
+      plan_event[0].last       = 1'b1;
+      plan_event[0].reason     = plan_reason;
+      plan_event[0].side       = msg.side;
+      plan_event[0].instrument = msg.instrument;
+      plan_event[0].session    = msg.session;
+      plan_event[0].order_id   = msg_order_id;
+      plan_event[0].quantity   = TOTAL_W'(msg.quantity);
+      plan_event[0].client_id  = msg.client_id;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Issue sequencing
+  // --------------------------------------------------------------------------
+
+  // A source register is loaded only when every other one is empty or
+  // handing over, so a source always gets its end mark before the next one
+  // starts. Interleaved sources deadlock against the merger. Items follow
+  // their order entry, never lead it.
+  assign order_free  = !order_valid_q || order.ready;
+  assign direct_free = !direct_valid_q || direct.ready;
+
+  always_comb begin
+    lane_free = '1;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_free[l] = !lane_valid_q[l] || lane_ready[l];
+    end
+  end
+
+  assign all_free    = direct_free && (&lane_free);
+  assign direct_left = sent_direct != plan_direct_count;
+  assign lanes_left  = plan_lanes & ~sent_lanes;
+
+  always_comb begin
+    next_lane = '0;
+    for (int l = MAX_LANES - 1; l >= 0; l--) begin
+      if (lanes_left[l]) begin
+        next_lane = LANE_W'(l);
+      end
+    end
+  end
+
+  assign order_next = '{
+          seq: issue_msg.seq,
+          late: msg.late,
+          direct: plan_walk || (plan_direct_count != 2'd0),
+          lanes: plan_lanes
+      };
+
+  assign load_order = issue_valid && !sent_order && order_free;
+
+  assign update_now = issue_valid && !update_done && (plan_phase_update || plan_ref_update) &&
+      !(plan_ref_update && table_grant);
+  assign phase_update = update_now && plan_phase_update;
+  assign ref_write = update_now && plan_ref_update;
+
+  always_comb begin
+    load_direct     = 1'b0;
+    load_lane       = 1'b0;
+    load_lane_index = next_lane;
+    next_event      = plan_event[sent_direct[0]];
+    next_cmd        = plan_cmd;
+    issue_done      = 1'b0;
+
+    if (issue_valid && !plan_walk) begin
+      if (direct_left) begin
+        load_direct = all_free && (sent_order || load_order);
+      end else if (lanes_left != '0) begin
+        load_lane = all_free && (sent_order || load_order);
+        if (plan_special && (next_lane == plan_special_lane)) begin
+          next_cmd = plan_special_cmd;
+        end
+      end
+      issue_done = (sent_order || load_order) &&
+          (update_done || update_now || !(plan_phase_update || plan_ref_update)) &&
+          ((!direct_left && (lanes_left == '0)) ||
+           (!direct_left && load_lane && ((lanes_left & ~(MAX_LANES'(1) << next_lane)) == '0)) ||
+           (load_direct && (sent_direct + 2'd1 == plan_direct_count) && (plan_lanes == '0)));
+    end else if (issue_valid) begin
+      load_direct     = walk_load_direct;
+      load_lane       = walk_load_lane;
+      load_lane_index = walk_lane;
+      next_event      = walk_event;
+      next_cmd        = walk_cmd;
+      issue_done      = walk_commit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_direct <= '0;
+      sent_lanes  <= '0;
+      sent_order  <= 1'b0;
+      update_done <= 1'b0;
+    end else if (band_advance || issue_done) begin
+      sent_direct <= '0;
+      sent_lanes  <= '0;
+      sent_order  <= 1'b0;
+      update_done <= 1'b0;
+    end else if (issue_valid) begin
+      if (load_direct && !plan_walk) begin
+        sent_direct <= sent_direct + 2'd1;
+      end
+      if (load_lane && !plan_walk) begin
+        sent_lanes[next_lane] <= 1'b1;
+      end
+      if (load_order) begin
+        sent_order <= 1'b1;
+      end
+      if (update_now) begin
+        update_done <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // All-instruments phase walk
+  // ==========================================================================
+
+  assign walk_active = issue_valid && plan_walk && (sent_order || load_order);
+
+  hsm_router_walk u_walk (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (band_advance),
+      .active          (walk_active),
+      .new_phase       (msg.phase),
+      .session         (msg.session),
+      .instrument      (msg.instrument),
+      .client_id       (msg.client_id),
+      .lanes_on        (lanes_on),
+      .all_free        (all_free),
+      .table_grant     (table_grant),
+      .index           (walk_index),
+      .index_configured(configured[walk_index]),
+      .index_phase     (phase[walk_index]),
+      .read            (walk_read),
+      .eval            (walk_eval),
+      .rdata_lane      (ram_rdata.lane),
+      .rdata_local     (ram_rdata.local_index),
+      .rdata_base      (ram_rdata.base),
+      .rdata_ref       (ram_rdata.ref_price),
+      .load_direct     (walk_load_direct),
+      .load_lane       (walk_load_lane),
+      .lane            (walk_lane),
+      .evt             (walk_event),
+      .cmd             (walk_cmd),
+      .commit          (walk_commit)
+  );
+
+  // ==========================================================================
+  // Output registers
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_valid_q <= 1'b0;
+    end else if (load_order || order.ready) begin
+      order_valid_q <= load_order;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_order) begin
+      order_entry_q <= order_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      direct_valid_q <= 1'b0;
+    end else if (load_direct || direct.ready) begin
+      direct_valid_q <= load_direct;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_direct) begin
+      direct_event_q <= next_event;
+    end
+  end
+
+  assign order.valid  = order_valid_q;
+  assign order.entry  = order_entry_q;
+  assign direct.valid = direct_valid_q;
+  assign direct.evt   = direct_event_q;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+
+    logic load_here;
+
+    assign load_here     = load_lane && (load_lane_index == LANE_W'(l));
+    assign lane_ready[l] = lanes[l].ready;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lane_valid_q[l] <= 1'b0;
+      end else if (load_here || lanes[l].ready) begin
+        lane_valid_q[l] <= load_here;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (load_here) begin
+        lane_cmd_q[l] <= next_cmd;
+      end
+    end
+
+    assign lanes[l].valid          = lane_valid_q[l];
+    assign lanes[l].cmd            = lane_cmd_q[l];
+    assign lanes[l].cfg_write      = cfg_write_q[l];
+    assign lanes[l].cfg_local      = cfg_local_q;
+    assign lanes[l].cfg_instrument = cfg_instrument_q;
+    assign lanes[l].cfg_base       = cfg_base_q;
+
+  end
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+
+  assign cfg.router_idle = (input_count == '0) && !read_valid && !band_valid && !issue_valid &&
+      !order_valid_q && !direct_valid_q && (lane_valid_q == '0);
+
+  logic unused_fields;
+  assign unused_fields = ^{cfg.run, issue_msg.port, issue_msg.injected};
+
+endmodule

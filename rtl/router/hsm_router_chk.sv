@@ -1,0 +1,176 @@
+// ============================================================================
+// hsm_router_chk.sv : router order, end-mark and handshake checks
+// ============================================================================
+
+module hsm_router_chk
+  import hsm_pkg::*;
+#(
+    parameter int NUM_LANES = FULL_LANES
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         in_fire,
+    input logic         [    SEQ_W-1:0] in_seq,
+    input logic                         order_load,
+    input order_entry_t                 order_next,
+    input logic                         order_valid,
+    input logic                         order_ready,
+    input order_entry_t                 order_entry,
+    input logic                         direct_valid,
+    input logic                         direct_ready,
+    input event_t                       direct_event,
+    input logic         [NUM_LANES-1:0] lane_valid,
+    input logic         [NUM_LANES-1:0] lane_ready,
+    input lane_cmd_t    [NUM_LANES-1:0] lane_cmd,
+    input logic                         table_req,
+    input logic                         table_ack,
+    input logic                         router_idle
+);
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+
+  a_order_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_valid && !order_ready |=> order_valid && $stable(
+      order_entry
+  ))
+  else $error("order entry changed while not taken");
+
+  a_direct_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      direct_valid && !direct_ready |=> direct_valid && $stable(
+      direct_event
+  ))
+  else $error("direct event changed while not taken");
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    a_lane_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_valid[l] && !lane_ready[l] |=> lane_valid[l] && $stable(
+        lane_cmd[l]
+    ))
+    else $error("lane %0d command changed while not taken", l);
+  end
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {order_valid, direct_valid, lane_valid}
+  ))
+  else $error("router output valid unknown");
+
+  a_ack_with_req :
+  assert property (@(posedge clk) disable iff (!rst_n) table_ack |-> table_req)
+  else $error("table acknowledge without a request");
+
+  // One source offers at a time, so each source is closed before the next
+  // one starts
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({direct_valid, lane_valid}))
+  else $error("two router sources offered at once");
+
+  // ==========================================================================
+  // One order entry per message, in release order
+  // ==========================================================================
+
+  int fired_count;
+  int loaded_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fired_count  <= 0;
+      loaded_count <= 0;
+    end else begin
+      fired_count  <= fired_count + int'(in_fire);
+      loaded_count <= loaded_count + int'(order_load);
+    end
+  end
+
+  a_entry_follows_message :
+  assert property (@(posedge clk) disable iff (!rst_n) order_load |-> loaded_count < fired_count)
+  else $error("order entry without a message");
+
+  a_entry_per_message :
+  assert property (@(posedge clk) disable iff (!rst_n) router_idle |-> loaded_count == fired_count)
+  else $error("router idle with a message that has no order entry");
+
+  localparam logic [MAX_LANES-1:0] LANES_PRESENT = MAX_LANES'((1 << NUM_LANES) - 1);
+
+  logic unused_late;
+  assign unused_late = order_next.late;
+
+  logic [SEQ_W-1:0] fired_seq[$];
+  logic [SEQ_W-1:0] direct_open[$];
+  logic [SEQ_W-1:0] lane_open[NUM_LANES][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fired_seq.delete();
+      direct_open.delete();
+      for (int l = 0; l < NUM_LANES; l++) begin
+        lane_open[l].delete();
+      end
+    end else begin
+      if (order_load) begin
+        if (fired_seq.size() == 0) begin
+          $error("order entry with no message taken");
+        end else begin
+          if (order_next.seq != fired_seq[0]) begin
+            $error("order entry seq %0d, expected %0d", order_next.seq, fired_seq[0]);
+          end
+          void'(fired_seq.pop_front());
+        end
+        if (order_next.direct) begin
+          direct_open.push_back(order_next.seq);
+        end
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (order_next.lanes[l]) begin
+            lane_open[l].push_back(order_next.seq);
+          end
+        end
+        if ((order_next.lanes & ~LANES_PRESENT) != '0) begin
+          $error("order entry names a lane that is not built");
+        end
+        if (!order_next.direct && (order_next.lanes == '0)) begin
+          $error("order entry names no source");
+        end
+      end
+
+      if (direct_valid && direct_ready) begin
+        if (direct_open.size() == 0) begin
+          $error("direct event outside the sources of any order entry");
+        end else if (direct_event.last) begin
+          void'(direct_open.pop_front());
+        end
+      end
+
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (lane_valid[l] && lane_ready[l]) begin
+          if (lane_open[l].size() == 0) begin
+            $error("lane %0d command outside the lanes of any order entry", l);
+          end else if (lane_cmd[l].last) begin
+            void'(lane_open[l].pop_front());
+          end
+        end
+      end
+
+
+      if (router_idle) begin
+        if (direct_open.size() != 0) begin
+          $error("router idle with the direct source not closed");
+        end
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (lane_open[l].size() != 0) begin
+            $error("router idle with lane %0d not closed", l);
+          end
+        end
+      end
+
+      if (in_fire) begin
+        fired_seq.push_back(in_seq);
+      end
+    end
+  end
+
+endmodule

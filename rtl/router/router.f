@@ -1,0 +1,2 @@
+rtl/router/hsm_router_walk.sv
+rtl/router/hsm_router.sv

@@ -1,0 +1,132 @@
+/* ============================================================================
+ * hsm_regs.h : Hongshui-ME register offsets, fields and resets
+ * ============================================================================
+ */
+
+#ifndef HSM_REGS_H
+#define HSM_REGS_H
+
+/* ============================================================================
+ * Offsets (bytes from the APB base)
+ * ============================================================================
+ */
+
+#define HSM_ID                         0x000u
+#define HSM_CTRL                       0x004u
+#define HSM_STATUS                     0x008u
+#define HSM_PORT_ENABLE                0x00Cu
+#define HSM_LANE_ENABLE                0x010u
+#define HSM_HOLD_WINDOW                0x014u
+#define HSM_MAX_QUANTITY               0x018u
+#define HSM_SEQ_BASE_LO                0x020u
+#define HSM_SEQ_BASE_HI                0x024u
+#define HSM_NEXT_SEQ_LO                0x028u
+#define HSM_NEXT_SEQ_HI                0x02Cu
+#define HSM_JRN_BASE_LO                0x030u
+#define HSM_JRN_BASE_HI                0x034u
+#define HSM_JRN_PAGES_LOG2             0x038u
+#define HSM_JRN_IDLE_FLUSH             0x03Cu
+#define HSM_JRN_COMMIT_LO              0x040u
+#define HSM_JRN_COMMIT_HI              0x044u
+#define HSM_JRN_CONSUMER_LO            0x048u
+#define HSM_JRN_CONSUMER_HI            0x04Cu
+#define HSM_JRN_STATUS                 0x050u
+#define HSM_JRN_RETRY                  0x054u
+#define HSM_KILL_SESSION               0x060u
+#define HSM_SESS_INDEX                 0x080u
+#define HSM_SESS_DATA0                 0x084u
+#define HSM_SESS_DATA1                 0x088u
+#define HSM_SESS_DATA2                 0x08Cu
+#define HSM_SESS_DATA3                 0x090u
+#define HSM_SESS_FLAGS                 0x094u
+#define HSM_SESS_CMD                   0x098u
+#define HSM_INSTR_INDEX                0x0A0u
+#define HSM_INSTR_BASE                 0x0A4u
+#define HSM_INSTR_REF                  0x0A8u
+#define HSM_INSTR_INFO                 0x0ACu
+#define HSM_INSTR_CMD                  0x0B0u
+
+/* Counters are 64-bit LO/HI pairs. Reading LO latches HI. */
+#define HSM_CNT_RELEASED               0x100u
+#define HSM_CNT_LATE                   0x108u
+#define HSM_CNT_STALL_JOURNAL          0x110u
+#define HSM_CNT_STALL_ROUTER           0x118u
+#define HSM_CNT_REPORTS                0x120u
+#define HSM_CNT_REJECTS                0x128u
+#define HSM_CNT_FILLS                  0x130u
+#define HSM_CNT_MD_UPDATES             0x138u
+#define HSM_CNT_HI                     0x004u
+
+/* ============================================================================
+ * Fields
+ * ============================================================================
+ */
+
+#define HSM_ID_VALUE                   0x48534D45u
+
+#define HSM_CTRL_RUN                   0x00000001u
+
+#define HSM_STATUS_IDLE                0x00000001u
+#define HSM_STATUS_JRN_ERROR           0x00000002u
+
+#define HSM_PORT_ENABLE_MASK           0x0000FFFFu
+#define HSM_LANE_ENABLE_MASK           0x0000000Fu
+#define HSM_HOLD_WINDOW_MASK           0x00001FFFu
+#define HSM_MAX_QUANTITY_MASK          0x0000FFFFu
+
+#define HSM_JRN_BASE_LO_MASK           0xFFFFF000u
+#define HSM_JRN_BASE_HI_MASK           0x0000FFFFu
+#define HSM_JRN_PAGES_LOG2_MASK        0x0000001Fu
+#define HSM_JRN_IDLE_FLUSH_MASK        0x0000FFFFu
+
+#define HSM_JRN_STATUS_ERROR           0x00000001u
+#define HSM_JRN_STATUS_FAILED          0x000000F0u
+#define HSM_JRN_STATUS_FAILED_SHIFT    4u
+
+#define HSM_JRN_RETRY_GO               0x00000001u
+
+#define HSM_KILL_SESSION_MASK          0x00000FFFu
+
+#define HSM_SESS_INDEX_MASK            0x00000FFFu
+#define HSM_SESS_INDEX_PORT_SHIFT      8u
+#define HSM_SESS_FLAGS_CONFIGURED      0x00000001u
+#define HSM_SESS_FLAGS_ENABLED         0x00000002u
+#define HSM_SESS_FLAGS_KILLED          0x00000004u
+
+/* Session entry words (SESS_DATA0 holds bits 31:0) */
+#define HSM_SESS_FIRM_MASK             0x00000FFFu
+#define HSM_SESS_PRIV_CONTROL          0x00001000u
+#define HSM_SESS_PRIV_FIRM             0x00002000u
+#define HSM_SESS_REFILL_NS_SHIFT       16u
+#define HSM_SESS_REFILL_NS_MASK        0xFFFF0000u
+#define HSM_SESS_BURST_MASK            0x0000FFFFu
+#define HSM_SESS_TOKENS_SHIFT          16u
+#define HSM_SESS_TOKENS_MASK           0xFFFF0000u
+
+#define HSM_INSTR_INDEX_MASK           0x000003FFu
+#define HSM_INSTR_INFO_LANE_MASK       0x00000003u
+#define HSM_INSTR_INFO_LANE_SHIFT      0u
+#define HSM_INSTR_INFO_LOCAL_MASK      0x000003FCu
+#define HSM_INSTR_INFO_LOCAL_SHIFT     2u
+#define HSM_INSTR_INFO_PHASE_MASK      0x00000C00u
+#define HSM_INSTR_INFO_PHASE_SHIFT     10u
+#define HSM_INSTR_INFO_CONFIGURED      0x00001000u
+
+#define HSM_PHASE_CLOSED               0u
+#define HSM_PHASE_PREOPEN              1u
+#define HSM_PHASE_OPEN                 2u
+#define HSM_PHASE_HALTED               3u
+
+/* SESS_CMD and INSTR_CMD */
+#define HSM_CMD_READ                   1u
+#define HSM_CMD_WRITE                  2u
+
+/* ============================================================================
+ * Reset values (all others are 0)
+ * ============================================================================
+ */
+
+#define HSM_MAX_QUANTITY_RESET         0x0000FFFFu
+#define HSM_JRN_IDLE_FLUSH_RESET       0x00000040u
+
+#endif /* HSM_REGS_H */
