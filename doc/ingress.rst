@@ -66,13 +66,13 @@ gives what each stage does.
    ========= ============ ====================================================
    Cycle     Stage        Work
    ========= ============ ====================================================
-   n         accept       TVALID and TREADY high. ``tod`` + 2^30 and the
+   n         accept       TVALID and TREADY high. ``tod`` and the
                           quantity limit compare are taken with the beat.
    n+1       decode       Type decode, session flags, session RAM read,
-                          field checks that need no entry, future-limit
-                          compare
-   n+2       check        Entry-based checks, watermark compare and update,
-                          verdict, ``key_ts``, firm stamp
+                          field checks that need no entry, ``tod`` + 2^30
+   n+2       check        Entry-based checks, future-limit and watermark
+                          compares, watermark update, verdict, ``key_ts``,
+                          firm stamp
    n+3       push         FIFO write
    n+6       head         Entry shown at the FIFO head
    ========= ============ ====================================================

@@ -98,7 +98,8 @@ record not yet in a burst (the formation point) up to one of these:
 The idle count is the number of consecutive cycles in which no record was
 accepted while unformed records are buffered. An accepted record clears it,
 and it saturates at 65,535. The flush is due while the count is at least
-``jrn_idle_flush``. For a record accepted in cycle c with none after it, the
+``jrn_idle_flush`` of the previous cycle, because the compare is registered
+a cycle ahead. For a record accepted in cycle c with none after it, the
 partial group is formed in cycle c + ``jrn_idle_flush`` + 1 and its AWVALID
 rises in cycle c + ``jrn_idle_flush`` + 3 when the address channel is free.
 A setting of 0 forms a burst in the first cycle after each record. The next

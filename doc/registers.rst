@@ -167,9 +167,11 @@ NEXT_SEQ, JRN_COMMIT and the counters are read as LO then HI. Reading LO
 latches the HI half of the same pair, and a later read of that HI returns
 the latched half, so the two reads give one consistent value. A HI read of
 any other pair returns its current high half. Each counter counts its low
-half in one 32-bit adder and carries into the high half one cycle later.
-The value read accounts for a carry that is still pending, so a pair read
-at the moment of a wrap is still exact.
+half in one 32-bit adder, and the high half takes an increment prepared
+in advance when the low half wraps, so a pair read at the moment of a wrap
+is exact. Each ``hsm_stat_if`` event is registered before it is counted,
+so a read in the setup phase of cycle s returns the events of the cycles
+before s - 1.
 
 6 Verification
 ==============

@@ -93,6 +93,7 @@ module hsm_csr
   logic                        do_read;
   logic                        mapped;
   logic [      APB_DATA_W-1:0] read_value;
+  logic [      APB_DATA_W-1:0] write_image;
   logic                        refuse;
   logic                        stopped;
 
@@ -136,12 +137,13 @@ module hsm_csr
 
   // Counters and latched halves
   logic [    NUM_COUNTERS-1:0] count_event;
+  logic [    NUM_COUNTERS-1:0] count_event_q;
   logic [      APB_DATA_W-1:0] count_lo          [NUM_COUNTERS];
   logic [      APB_DATA_W-1:0] count_hi          [NUM_COUNTERS];
-  logic [    NUM_COUNTERS-1:0] count_carry;
+  logic [    NUM_COUNTERS-1:0] count_wrap;
+  logic [      APB_DATA_W-1:0] count_hi_next     [NUM_COUNTERS];
   logic [      APB_DATA_W-1:0] pair_lo           [  PAIR_SLOTS];
   logic [      APB_DATA_W-1:0] pair_hi           [  PAIR_SLOTS];
-  logic [      PAIR_SLOTS-1:0] pair_carry;
   logic                        pair_hit;
   logic                        pair_high;
   logic [          PAIR_W-1:0] pair_index;
@@ -171,7 +173,7 @@ module hsm_csr
   // Written value, byte strobes merged over the current contents
   logic [APB_DATA_W-1:0] merged;
 
-  assign merged = (read_value & ~write_mask) | (apb.pwdata & write_mask);
+  assign merged = (write_image & ~write_mask) | (apb.pwdata & write_mask);
 
   // Table command written this cycle
   logic [1:0] command;
@@ -246,24 +248,19 @@ module hsm_csr
 
   // Unused slots read as zero, so a decode slip cannot reach past the array
   always_comb begin
-    pair_lo                     = '{default: '0};
-    pair_hi                     = '{default: '0};
-    pair_carry                  = '0;
-    pair_lo[PAIR_NEXT_SEQ]      = cfg.next_seq[APB_DATA_W-1:0];
-    pair_hi[PAIR_NEXT_SEQ]      = cfg.next_seq[SEQ_W-1:APB_DATA_W];
-    pair_carry[PAIR_NEXT_SEQ]   = 1'b0;
-    pair_lo[PAIR_JRN_COMMIT]    = cfg.jrn_committed[APB_DATA_W-1:0];
-    pair_hi[PAIR_JRN_COMMIT]    = cfg.jrn_committed[SEQ_W-1:APB_DATA_W];
-    pair_carry[PAIR_JRN_COMMIT] = 1'b0;
+    pair_lo                  = '{default: '0};
+    pair_hi                  = '{default: '0};
+    pair_lo[PAIR_NEXT_SEQ]   = cfg.next_seq[APB_DATA_W-1:0];
+    pair_hi[PAIR_NEXT_SEQ]   = cfg.next_seq[SEQ_W-1:APB_DATA_W];
+    pair_lo[PAIR_JRN_COMMIT] = cfg.jrn_committed[APB_DATA_W-1:0];
+    pair_hi[PAIR_JRN_COMMIT] = cfg.jrn_committed[SEQ_W-1:APB_DATA_W];
     for (int c = 0; c < NUM_COUNTERS; c++) begin
-      pair_lo[PAIR_COUNTER+c]    = count_lo[c];
-      pair_hi[PAIR_COUNTER+c]    = count_hi[c];
-      pair_carry[PAIR_COUNTER+c] = count_carry[c];
+      pair_lo[PAIR_COUNTER+c] = count_lo[c];
+      pair_hi[PAIR_COUNTER+c] = count_hi[c];
     end
   end
 
-  // A low half that has just wrapped owes its high half a carry
-  assign pair_hi_now = pair_hi[pair_index] + APB_DATA_W'(pair_carry[pair_index]);
+  assign pair_hi_now = pair_hi[pair_index];
 
   always_comb begin
     mapped     = 1'b1;
@@ -310,6 +307,38 @@ module hsm_csr
     end
   end
 
+  // Writable registers only. The merge takes its old bytes from here rather
+  // than from the read mux, to keep the 64-bit pairs off the write path.
+  always_comb begin
+    write_image = '0;
+    case (apb.paddr)
+      ADDR_CTRL: write_image = APB_DATA_W'(run_q);
+      ADDR_PORT_ENABLE: write_image = APB_DATA_W'(port_enable_q);
+      ADDR_LANE_ENABLE: write_image = APB_DATA_W'(lane_enable_q);
+      ADDR_HOLD_WINDOW: write_image = APB_DATA_W'(hold_window_q);
+      ADDR_MAX_QUANTITY: write_image = APB_DATA_W'(max_quantity_q);
+      ADDR_SEQ_BASE_LO: write_image = seq_base_lo_q;
+      ADDR_SEQ_BASE_HI: write_image = seq_base_hi_q;
+      ADDR_JRN_BASE_LO: write_image = {jrn_base_lo_q, 12'd0};
+      ADDR_JRN_BASE_HI: write_image = APB_DATA_W'(jrn_base_hi_q);
+      ADDR_JRN_PAGES_LOG2: write_image = APB_DATA_W'(jrn_pages_log2_q);
+      ADDR_JRN_IDLE_FLUSH: write_image = APB_DATA_W'(jrn_idle_flush_q);
+      ADDR_JRN_CONSUMER_LO: write_image = jrn_consumer_lo_q;
+      ADDR_JRN_CONSUMER_HI: write_image = jrn_consumer_q[SEQ_W-1:APB_DATA_W];
+      ADDR_SESS_INDEX: write_image = APB_DATA_W'(sess_index_q);
+      ADDR_SESS_DATA0: write_image = sess_data_q[0];
+      ADDR_SESS_DATA1: write_image = sess_data_q[1];
+      ADDR_SESS_DATA2: write_image = sess_data_q[2];
+      ADDR_SESS_DATA3: write_image = sess_data_q[3];
+      ADDR_SESS_FLAGS: write_image = APB_DATA_W'(sess_flags_q);
+      ADDR_INSTR_INDEX: write_image = APB_DATA_W'(instr_index_q);
+      ADDR_INSTR_BASE: write_image = instr_base_q;
+      ADDR_INSTR_REF: write_image = instr_ref_q;
+      ADDR_INSTR_INFO: write_image = APB_DATA_W'(instr_info_q);
+      default: write_image = '0;
+    endcase
+  end
+
   // Reading a low half latches its high half
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -330,6 +359,8 @@ module hsm_csr
   // Settings
   // ==========================================================================
 
+  // Of the registers, only KILL_SESSION can refuse a write at its own
+  // address, so the others skip the refuse term and its full address decode.
   logic write_ok;
 
   assign write_ok = do_write && !refuse;
@@ -349,7 +380,7 @@ module hsm_csr
       jrn_idle_flush_q  <= 16'd64;
       jrn_consumer_lo_q <= '0;
       jrn_consumer_q    <= '0;
-    end else if (write_ok) begin
+    end else if (do_write) begin
       case (apb.paddr)
         ADDR_CTRL:            run_q <= merged[0];
         ADDR_PORT_ENABLE:     port_enable_q <= merged[NUM_PORTS-1:0];
@@ -374,9 +405,9 @@ module hsm_csr
     if (!rst_n) begin
       seq_base_load_q <= 1'b0;
       jrn_retry_q     <= 1'b0;
-    end else if (write_ok || seq_base_load_q || jrn_retry_q) begin
-      seq_base_load_q <= write_ok && (apb.paddr == ADDR_SEQ_BASE_HI) && stopped;
-      jrn_retry_q     <= write_ok && (apb.paddr == ADDR_JRN_RETRY) && apb.pwdata[0] && apb.pstrb[0];
+    end else if (do_write || seq_base_load_q || jrn_retry_q) begin
+      seq_base_load_q <= do_write && (apb.paddr == ADDR_SEQ_BASE_HI) && stopped;
+      jrn_retry_q     <= do_write && (apb.paddr == ADDR_JRN_RETRY) && apb.pwdata[0] && apb.pstrb[0];
     end
   end
 
@@ -424,7 +455,7 @@ module hsm_csr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sess_index_q <= '0;
-    end else if (write_ok && (apb.paddr == ADDR_SESS_INDEX)) begin
+    end else if (do_write && (apb.paddr == ADDR_SESS_INDEX)) begin
       sess_index_q <= merged[SESSION_W-1:0];
     end
   end
@@ -435,7 +466,7 @@ module hsm_csr
         sess_data_q[w] <= '0;
       end else if (busy_q && sess_ack_any && !sess_write_q) begin
         sess_data_q[w] <= sess_rdata[sess_index_q[SESSION_W-1:LOCAL_SESSION_W]][w*APB_DATA_W+:APB_DATA_W];
-      end else if (write_ok && (apb.paddr == ADDR_SESS_DATA0 + APB_ADDR_W'(4 * w))) begin
+      end else if (do_write && (apb.paddr == ADDR_SESS_DATA0 + APB_ADDR_W'(4 * w))) begin
         sess_data_q[w] <= merged;
       end
     end
@@ -451,7 +482,7 @@ module hsm_csr
         sess_rdata[sess_index_q[SESSION_W-1:LOCAL_SESSION_W]][SESSION_ENTRY_W+1],
         sess_rdata[sess_index_q[SESSION_W-1:LOCAL_SESSION_W]][SESSION_ENTRY_W+2]
       };
-    end else if (write_ok && (apb.paddr == ADDR_SESS_FLAGS)) begin
+    end else if (do_write && (apb.paddr == ADDR_SESS_FLAGS)) begin
       sess_flags_q <= merged[2:0];
     end
   end
@@ -508,7 +539,7 @@ module hsm_csr
     end else if (busy_q && instr_table.ack && !instr_write_q) begin
       {instr_info_q[12], instr_info_q[11:10], instr_ref_q, instr_base_q, instr_info_q[9:2],
        instr_info_q[1:0]} <= instr_rdata;
-    end else if (write_ok) begin
+    end else if (do_write) begin
       case (apb.paddr)
         ADDR_INSTR_INDEX: instr_index_q <= merged[INSTR_W-1:0];
         ADDR_INSTR_BASE: instr_base_q <= merged;
@@ -563,24 +594,39 @@ module hsm_csr
     stat.released
   };
 
-  // The high half follows one cycle after the low half wraps, so each adder
-  // stays at 32 bits. Reads add the carry still owed.
+  // Events are registered first, so every adder starts at a register. The
+  // high half loads a prepared increment when the low half wraps, so each
+  // adder stays at 32 bits and a read needs no carry term. The prepared value
+  // is refreshed in every other cycle, which also covers a high half loaded
+  // by a testbench.
   for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        count_lo[c]    <= '0;
-        count_hi[c]    <= '0;
-        count_carry[c] <= 1'b0;
-      end else begin
-        if (count_event[c]) begin
-          count_lo[c] <= count_lo[c] + 1'b1;
+        count_event_q[c] <= 1'b0;
+      end else if (count_event_q[c] || count_event[c]) begin
+        count_event_q[c] <= count_event[c];
+      end
+    end
+
+    assign count_wrap[c] = count_event_q[c] && (count_lo[c] == '1);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        count_lo[c] <= '0;
+        count_hi[c] <= '0;
+      end else if (count_event_q[c]) begin
+        count_lo[c] <= count_lo[c] + 1'b1;
+        if (count_wrap[c]) begin
+          count_hi[c] <= count_hi_next[c];
         end
-        if (count_carry[c]) begin
-          count_hi[c] <= count_hi[c] + 1'b1;
-        end
-        if (count_event[c] || count_carry[c]) begin
-          count_carry[c] <= count_event[c] && (count_lo[c] == '1);
-        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        count_hi_next[c] <= APB_DATA_W'(1);
+      end else if (!count_wrap[c]) begin
+        count_hi_next[c] <= count_hi[c] + 1'b1;
       end
     end
   end

@@ -66,9 +66,10 @@ module hsm_ingress
   logic                                 decode_raise;
   logic           [                3:0] decode_type;
   logic           [           TS_W-1:0] decode_timestamp;
+  logic           [           TS_W-1:0] decode_tod;
   msg_t                                 decode_body;
   msg_t                                 decode_msg;
-  logic           [             TS_W:0] decode_limit;
+  logic           [             TS_W:0] future_limit;
   logic                                 decode_qty_over;
   logic                                 is_add;
   logic                                 is_cancel;
@@ -87,16 +88,16 @@ module hsm_ingress
   logic                                 order_bad;
   logic                                 control_bad;
   logic                                 mass_session_bad;
-  logic                                 ahead;
 
   // Check stage
   logic                                 check_valid;
   logic                                 check_message;
   logic           [           TS_W-1:0] check_timestamp;
+  logic           [             TS_W:0] check_limit;
   msg_t                                 check_body;
   msg_t                                 check_msg;
   logic           [       REASON_W-1:0] check_early_reason;
-  logic                                 check_ahead;
+  logic                                 ahead;
   logic                                 check_field_bad;
   logic                                 check_mass_by_firm;
   logic                                 check_control;
@@ -206,7 +207,7 @@ module hsm_ingress
       decode_raise     <= raise;
       decode_type      <= beat.msg_type;
       decode_timestamp <= raise ? port.frontier_ts : beat.timestamp;
-      decode_limit     <= {1'b0, tod} + FUTURE_LIMIT;
+      decode_tod       <= tod;
     end
   end
 
@@ -277,9 +278,7 @@ module hsm_ingress
       && (target != decode_msg.session);
 
   // Future limit, carried to 65 bits so it cannot wrap
-  assign ahead = !decode_raise && !decode_limit[TS_W] && ts_less(
-      decode_limit[TS_W-1:0], decode_timestamp
-  );
+  assign future_limit = {1'b0, decode_tod} + FUTURE_LIMIT;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -293,7 +292,7 @@ module hsm_ingress
     if (decode_valid) begin
       check_message   <= !is_heartbeat;
       check_timestamp <= decode_timestamp;
-      check_ahead     <= ahead;
+      check_limit     <= decode_raise ? '1 : future_limit;
     end
   end
 
@@ -324,8 +323,10 @@ module hsm_ingress
   assign entry_priv_control = check_entry_read && session_entry.priv_control;
   assign entry_priv_firm = check_entry_read && session_entry.priv_firm;
 
+  // Both compares run side by side, each split into 32-bit halves
   assign behind = ts_less(check_timestamp, watermark);
-  assign ts_valid = !behind && !check_ahead;
+  assign ahead = !check_limit[TS_W] && ts_less(check_limit[TS_W-1:0], check_timestamp);
+  assign ts_valid = !behind && !ahead;
 
   assign firm_bad = check_mass_by_firm && (msg_target(check_msg) != entry_firm);
   assign no_privilege = (check_control && !entry_priv_control)
@@ -336,7 +337,7 @@ module hsm_ingress
       verdict = check_early_reason;
     end else if (behind) begin
       verdict = RSN_TS_BEHIND;
-    end else if (check_ahead) begin
+    end else if (ahead) begin
       verdict = RSN_TS_AHEAD;
     end else if (check_field_bad || firm_bad) begin
       verdict = RSN_BAD_FIELD;

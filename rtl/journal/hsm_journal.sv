@@ -31,6 +31,8 @@ module hsm_journal
   localparam int PAGE_INDEX_W = 2 ** JRN_PAGES_LOG2_W - 1;
   localparam int HALF_W = SEQ_W / 2;
   localparam int ROOM_W = 8;
+  localparam int PIECES = 4;
+  localparam int PIECE_W = SEQ_W / PIECES;
   localparam int IDLE_W = 16;
   localparam int FAILED_W = 4;
 
@@ -64,9 +66,18 @@ module hsm_journal
   logic         [         COUNT_W-1:0] pending;
   logic         [        BUFFER_W-1:0] write_ptr;
   logic         [          IDLE_W-1:0] idle_count;
+  logic         [          IDLE_W-1:0] idle_next;
+  logic                                idle_step;
+  logic                                idle_load;
+  logic         [          IDLE_W-1:0] idle_following;
+  logic                                idle_reached;
+  logic                                idle_reached_next;
 
   // Burst formation
   logic         [           SEQ_W-1:0] formed;
+  logic                                formed_wrap;
+  logic                                formed_carry;
+  logic         [          HALF_W-1:0] formed_high_next;
   logic         [         GROUP_W-1:0] group_offset;
   logic         [           LEN_W-1:0] group_left;
   logic                                group_full;
@@ -99,16 +110,19 @@ module hsm_journal
   logic                                active;
   logic                                track;
   logic         [           SEQ_W-1:0] ring_records;
-  logic         [            HALF_W:0] limit_low_sum;
-  logic         [          HALF_W-1:0] limit_consumer_high;
-  logic         [          HALF_W-1:0] limit_ring_high;
+  logic         [           PIECE_W:0] limit_piece         [ PIECES];
+  logic                                piece_carry;
+  logic         [           SEQ_W-1:0] limit_next;
   logic         [           SEQ_W-1:0] limit;
   logic                                limit_step1;
   logic                                limit_valid;
-  logic         [            HALF_W:0] room_low_diff;
-  logic         [          HALF_W-1:0] room_high_diff;
-  logic         [          HALF_W-1:0] room_high;
-  logic         [          HALF_W-1:0] room_low;
+  logic         [           PIECE_W:0] room_piece          [ PIECES];
+  logic                                piece_borrow;
+  logic                                negative;
+  logic                                oversize;
+  logic                                room_negative;
+  logic                                room_oversize;
+  logic         [          ROOM_W-1:0] room_low;
   logic         [          ROOM_W-1:0] room;
   logic                                room_step1;
   logic                                room_step2;
@@ -130,6 +144,9 @@ module hsm_journal
   logic         [           LEN_W-1:0] commit_len;
   logic         [           LEN_W-1:0] commit_sum;
   logic         [           SEQ_W-1:0] committed;
+  logic                                commit_wrap;
+  logic                                committed_carry;
+  logic         [          HALF_W-1:0] committed_high_next;
 
   // Address channel
   logic         [         ENTRIES-1:0] retry_mask;
@@ -221,15 +238,29 @@ module hsm_journal
   end
 
   // Idle cycles since the last accepted record
+  assign idle_step = (pending != '0) && (idle_count != '1);
+  assign idle_load = accept ? (idle_count != '0) : idle_step;
+  assign idle_next = accept ? '0 : idle_count + 1'b1;
+  assign idle_following = idle_load ? idle_next : idle_count;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       idle_count <= '0;
-    end else if (accept) begin
-      if (idle_count != '0) begin
-        idle_count <= '0;
-      end
-    end else if (pending != '0 && idle_count != '1) begin
-      idle_count <= idle_count + 1'b1;
+    end else if (idle_load) begin
+      idle_count <= idle_next;
+    end
+  end
+
+  // The flush compare is made a cycle early on the next count, so formation
+  // starts from a register and keeps its cycle. A new jrn_idle_flush value
+  // therefore applies one cycle after it appears.
+  assign idle_reached_next = idle_following >= cfg.jrn_idle_flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_reached <= 1'b0;
+    end else if (idle_reached != idle_reached_next) begin
+      idle_reached <= idle_reached_next;
     end
   end
 
@@ -242,7 +273,7 @@ module hsm_journal
   assign group_offset = formed[GROUP_W-1:0];
   assign group_left = GROUP_LEN - LEN_W'(group_offset);
   assign group_full = pending >= COUNT_W'(group_left);
-  assign flush_due = (pending != '0) && (idle_count >= cfg.jrn_idle_flush);
+  assign flush_due = (pending != '0) && idle_reached;
   assign form_len = group_full ? group_left : LEN_W'(pending);
 
   assign form = (group_full || flush_due)
@@ -255,15 +286,39 @@ module hsm_journal
   assign group_done = offset_sum[GROUP_W];
   assign page_cross = group_done && (&formed[PAGE_RECORDS_W-1:GROUP_W]);
 
+  // Formed pointer
+  assign formed_wrap = group_done && (&formed[HALF_W-1:GROUP_W]);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       formed <= '0;
     end else if (form) begin
-      if (group_done) begin
-        formed <= {formed[SEQ_W-1:GROUP_W] + 1'b1, {GROUP_W{1'b0}}};
+      if (formed_wrap) begin
+        formed <= {formed_high_next, {HALF_W{1'b0}}};
+      end else if (group_done) begin
+        formed[HALF_W-1:0] <= {formed[HALF_W-1:GROUP_W] + 1'b1, {GROUP_W{1'b0}}};
       end else begin
         formed[GROUP_W-1:0] <= offset_sum[GROUP_W-1:0];
       end
+    end
+  end
+
+  // The high half takes a precomputed increment, so no carry runs from the
+  // low half into it. Wraps of the low half are 2^28 formations apart, which
+  // leaves ample time to prepare the next value.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      formed_carry <= 1'b0;
+    end else if (formed_carry || (form && formed_wrap)) begin
+      formed_carry <= form && formed_wrap;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      formed_high_next <= HALF_W'(1);
+    end else if (formed_carry) begin
+      formed_high_next <= formed[SEQ_W-1:HALF_W] + 1'b1;
     end
   end
 
@@ -366,15 +421,23 @@ module hsm_journal
   assign track = active || settings_load;
   assign ring_records = SEQ_W'(1'b1) << (PAGE_RECORDS_W + int'(ring_log2));
 
+  // Summed in 16-bit pieces. The second stage adds each carry in as an
+  // increment, with the carries resolved through all-ones tests.
+  always_comb begin
+    piece_carry = 1'b0;
+    for (int i = 0; i < PIECES; i++) begin
+      limit_next[i*PIECE_W+:PIECE_W] = limit_piece[i][PIECE_W-1:0] + PIECE_W'(piece_carry);
+      piece_carry = limit_piece[i][PIECE_W] || (piece_carry && (&limit_piece[i][PIECE_W-1:0]));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (active) begin
-      limit_low_sum <= {1'b0, consumer[HALF_W-1:0]} + {1'b0, ring_records[HALF_W-1:0]};
-      limit_consumer_high <= consumer[SEQ_W-1:HALF_W];
-      limit_ring_high <= ring_records[SEQ_W-1:HALF_W];
-      limit <= {
-        limit_consumer_high + limit_ring_high + HALF_W'(limit_low_sum[HALF_W]),
-        limit_low_sum[HALF_W-1:0]
-      };
+      for (int i = 0; i < PIECES; i++) begin
+        limit_piece[i] <= {1'b0, consumer[i*PIECE_W+:PIECE_W]}
+            + {1'b0, ring_records[i*PIECE_W+:PIECE_W]};
+      end
+      limit <= limit_next;
     end
   end
 
@@ -394,18 +457,35 @@ module hsm_journal
 
   // room = limit - formed, clamped to 255. Every formation moves formed, so
   // the next formation waits three cycles for a fresh room.
+  // The difference is taken in 16-bit pieces, each with its own borrow out.
+  // The next stage resolves the borrows through zero tests instead of a
+  // second subtract, since only the sign, a size test and the low byte are
+  // needed.
+  always_comb begin
+    piece_borrow = 1'b0;
+    oversize = room_piece[0][PIECE_W-1:ROOM_W] != '0;
+    for (int i = 1; i < PIECES; i++) begin
+      piece_borrow = room_piece[i-1][PIECE_W] || (piece_borrow && (room_piece[i-1][PIECE_W-1:0] == '0));
+      oversize = oversize || (room_piece[i][PIECE_W-1:0] != PIECE_W'(piece_borrow));
+    end
+    negative = room_piece[PIECES-1][PIECE_W-1]
+        ^ (piece_borrow && (room_piece[PIECES-1][PIECE_W-2:0] == '0));
+  end
+
   always_ff @(posedge clk) begin
     if (active) begin
-      room_low_diff  <= {1'b0, limit[HALF_W-1:0]} - {1'b0, formed[HALF_W-1:0]};
-      room_high_diff <= limit[SEQ_W-1:HALF_W] - formed[SEQ_W-1:HALF_W];
-      room_high      <= room_high_diff - HALF_W'(room_low_diff[HALF_W]);
-      room_low       <= room_low_diff[HALF_W-1:0];
-      if (room_high[HALF_W-1]) begin
+      for (int i = 0; i < PIECES; i++) begin
+        room_piece[i] <= {1'b0, limit[i*PIECE_W+:PIECE_W]} - {1'b0, formed[i*PIECE_W+:PIECE_W]};
+      end
+      room_negative <= negative;
+      room_oversize <= oversize;
+      room_low      <= room_piece[0][ROOM_W-1:0];
+      if (room_negative) begin
         room <= '0;
-      end else if (room_high != '0 || room_low[HALF_W-1:ROOM_W] != '0) begin
+      end else if (room_oversize) begin
         room <= ROOM_MAX;
       end else begin
-        room <= room_low[ROOM_W-1:0];
+        room <= room_low;
       end
     end
   end
@@ -507,15 +587,36 @@ module hsm_journal
 
   end
 
+  // Committed pointer, split like the formed pointer
+  assign commit_wrap = commit_sum[GROUP_W] && (&committed[HALF_W-1:GROUP_W]);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       committed <= '0;
     end else if (commit) begin
-      if (commit_sum[GROUP_W]) begin
-        committed <= {committed[SEQ_W-1:GROUP_W] + 1'b1, {GROUP_W{1'b0}}};
+      if (commit_wrap) begin
+        committed <= {committed_high_next, {HALF_W{1'b0}}};
+      end else if (commit_sum[GROUP_W]) begin
+        committed[HALF_W-1:0] <= {committed[HALF_W-1:GROUP_W] + 1'b1, {GROUP_W{1'b0}}};
       end else begin
         committed[GROUP_W-1:0] <= commit_sum[GROUP_W-1:0];
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      committed_carry <= 1'b0;
+    end else if (committed_carry || (commit && commit_wrap)) begin
+      committed_carry <= commit && commit_wrap;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      committed_high_next <= HALF_W'(1);
+    end else if (committed_carry) begin
+      committed_high_next <= committed[SEQ_W-1:HALF_W] + 1'b1;
     end
   end
 

@@ -224,11 +224,15 @@ module tb_csr;
     end
   end
 
-  // Counter model, sampled where the design samples: the value a read sees
-  // is the count accesses_then the events of its setup cycle
+  // Counter model, sampled where the design samples: the design registers
+  // each event before counting it, so a read in setup cycle s sees the
+  // events of cycles before s - 1
+  logic [NUM_COUNTERS-1:0] events_q;
+
   always @(posedge clk) begin
     logic [NUM_COUNTERS-1:0] events;
-    events = {
+    events = events_q;
+    events_q = {
       stat.md_update,
       stat.fill,
       stat.reject,
@@ -253,6 +257,7 @@ module tb_csr;
       end
     end
     if (!rst_n) begin
+      events_q = '0;
       for (int c = 0; c < NUM_COUNTERS; c++) model_count[c] = '0;
     end else begin
       for (int c = 0; c < NUM_COUNTERS; c++) if (events[c]) model_count[c]++;
