@@ -608,8 +608,8 @@ Every market-data update is one beat. The following table gives its fields.
    ================ ========= ===== ===============================================
 
 A level price is ``base + level`` of its instrument. A fill gives one trade
-update after its two reports have been formed. A level update carries the
-visible total after the change, 0 when the level is empty.
+update, and a level update carries the visible total after the change, 0
+when the level is empty.
 
 Ordering and numbering
 ----------------------

@@ -96,6 +96,6 @@ interface hsm_cfg_if;
 
   modport router(input run, input lane_enable, output router_idle);
 
-  modport merger(input run, output merger_idle);
+  modport merger(input run, input seq_base_load, output merger_idle);
 
 endinterface

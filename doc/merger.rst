@@ -1,0 +1,439 @@
+==============================
+Output merger (hsm_out_merger)
+==============================
+
+1. Design
+=========
+
+The output merger turns the events of the lanes and of the direct path into
+the execution-report and market-data streams, in the sequence order of the
+messages that caused them. The router writes one order entry per sequenced
+message into the merger's order FIFO. The entry names the sources that will
+answer the message: the direct path, a set of lanes, or both. The merger
+pops one entry at a time and drains each named source up to that source's
+end mark before it moves on.
+
+The datapath has five stages. Incoming entries and events are queued in the
+order FIFO and in one event FIFO per source. The drain selector takes one
+event per cycle from the source being drained. A report queue and a
+market-data queue then decouple the two channels, so a fill that needs two
+report beats does not hold up the market-data channel. Each channel forms
+its beat, numbers it and places it in a two-entry output buffer that drives
+the AXI4-Stream port.
+
+The merger has one parameter, ``NUM_LANES`` (4 at full size, 1 in the
+layout build).
+
+2. Ports
+========
+
+The ports are listed in the following table. Every interface uses the
+modport named in the table.
+
+.. table:: Ports
+
+   ============ =============================== ============================================
+   Port         Type                            Use
+   ============ =============================== ============================================
+   ``clk``      input                           Clock, 600 MHz
+   ``rst_n``    input                           Synchronous reset, active low
+   ``order``    ``hsm_order_if.merger``         One ``order_entry_t`` per message
+   ``direct``   ``hsm_event_if.merger``         Events of the direct path
+   ``lanes``    ``hsm_event_if.merger`` [NUM]   Events of each lane
+   ``report``   ``hsm_axis_if.source``          Execution reports, 256 bits
+   ``md``       ``hsm_axis_if.source``          Market data, 256 bits
+   ``cfg``      ``hsm_cfg_if.merger``           ``merger_idle`` status
+   ``stat``     ``hsm_stat_if.merger``          Counter strobes
+   ============ =============================== ============================================
+
+3. Drain rule
+=============
+
+The sources are numbered for the drain as follows. Source 0 is the direct
+path and source *l* + 1 is lane *l*. An entry's pending set is loaded from
+its ``direct`` bit and ``lanes`` mask, and the merger always drains the
+lowest pending source. This gives the order direct path first, then the
+masked lanes in ascending order.
+
+Every event taken from the drained source is passed to the channels. An
+event with ``last`` set removes its source from the pending set. When the
+last pending source delivers its end mark, the entry is finished and the
+next entry is loaded in the same cycle, so consecutive messages follow
+without a gap. A source not in the pending set is never read, even when its
+FIFO holds events of later messages. A lane left out of a broadcast mask is
+therefore simply skipped.
+
+An event of kind ``EVT_NONE`` is taken like any other event and gives no
+beat. Event kinds above ``EVT_REFERENCE`` are treated as ``EVT_NONE``, and
+the checker flags them. An entry whose pending set is empty (no direct bit
+and no lane inside ``NUM_LANES``) finishes at once with no output. Mask
+bits at and above ``NUM_LANES`` are ignored.
+
+4. Event to beat mapping
+========================
+
+Each event gives zero, one or two report beats and zero or one market-data
+beat. The following table gives the beats of each event kind.
+
+.. table:: Beats per event
+
+   =================== ====================================== ==================
+   Event               Report beats                           Market-data beat
+   =================== ====================================== ==================
+   ``EVT_ACK``         ``RPT_ACK``                            none
+   ``EVT_REJECT``      ``RPT_REJECT``                         none
+   ``EVT_FILL``        ``RPT_FILL`` aggressor, then resting   ``MD_TRADE``
+   ``EVT_CANCELLED``   ``RPT_CANCELLED``                      none
+   ``EVT_REPLACED``    ``RPT_REPLACED``                       none
+   ``EVT_LEVEL``       none                                   ``MD_LEVEL``
+   ``EVT_AUCTION``     none                                   ``MD_AUCTION``
+   ``EVT_CONTROL_ACK`` ``RPT_CONTROL_ACK``                    none
+   ``EVT_MASS_ACK``    ``RPT_MASS_ACK``                       none
+   ``EVT_PHASE``       none                                   ``MD_PHASE``
+   ``EVT_REFERENCE``   none                                   ``MD_REFERENCE``
+   ``EVT_NONE``        none                                   none
+   =================== ====================================== ==================
+
+Every beat carries ``global_seq`` and ``late`` from the order entry and its
+own ``channel_seq``. Any field not listed below is zero, whatever the event
+held there. The following table gives the report fields taken from the
+event.
+
+.. table:: Report fields by type
+
+   ==================== ==========================================================
+   Report               Fields copied from the event
+   ==================== ==========================================================
+   Ack, Replaced        session, instrument, side, order_id, quantity[15:0],
+                        client_id
+   Reject, Cancelled    as Ack, and reason
+   Fill, aggressor      aggressor = 1, session, side, order_id, instrument,
+                        quantity[15:0], price, leaves
+   Fill, resting        aggressor = 0, contra_session as session, inverted side,
+                        contra_order_id as order_id, instrument, quantity[15:0],
+                        price, contra_leaves as leaves
+   Control ack          session, instrument, client_id
+   Mass ack             session, client_id
+   ==================== ==========================================================
+
+The following table gives the market-data fields taken from the event.
+
+.. table:: Market-data fields by type
+
+   ============== =====================================================
+   Update         Fields copied from the event
+   ============== =====================================================
+   Level, Trade   side, instrument, price, quantity
+   Auction        instrument, price, quantity
+   Phase          instrument, phase
+   Reference      instrument, price
+   ============== =====================================================
+
+The trade update of a fill is queued in the same cycle as its two reports.
+It can leave before, between or after them, because the two channels are
+independent.
+
+5. Channel numbering
+====================
+
+Each channel counts its own beats in a 64-bit ``channel_seq``. The first
+beat after reset carries 0 and each further beat on that channel carries
+one more. The number is assigned when the beat enters the output buffer,
+and beats leave that buffer in order, so the numbers on the port are
+consecutive. The counter is built as two 32-bit halves. The upper half
+takes a precomputed increment, which is refreshed the cycle after it is
+used, because a second carry is 2^32 beats away.
+
+6. Flow control and latency
+===========================
+
+Every input is ready while its FIFO has room, and ``ready`` is low while
+``rst_n`` is low. Each output holds ``tvalid`` and ``tdata`` until
+``tready``, and ``tlast`` is 1 on every beat. No ``tready`` reaches the
+drain selector, because both channel queues and both output buffers
+report their room from registered counts.
+
+With no backpressure, the merger moves one event per cycle, one report
+beat per cycle and one market-data beat per cycle. A fill takes two report
+cycles. The market-data channel keeps running while the report channel
+expands a fill, until the report queue is full. The event FIFO of a source
+that is not being drained fills up and then holds its producer. That
+source resumes when the merger reaches it.
+
+The following table gives the unloaded latency. A cycle count *n* means
+that a transfer accepted in cycle *c* shows ``tvalid`` high in cycle
+*c* + *n*.
+
+.. table:: Latency
+
+   ================================================== ======
+   Path                                               Cycles
+   ================================================== ======
+   Event accepted, its order entry already loaded     3
+   Order entry accepted after its events              6
+   ================================================== ======
+
+The event path is one cycle each for the event FIFO, the channel queue and
+the output buffer. An order entry normally reaches the merger well before
+its lane events, so the longer order FIFO path is hidden. It shows only
+for direct-path answers that arrive together with their entry.
+
+7. Storage
+==========
+
+The following table gives the queues of the merger. Arrays over 4,096 bits
+are placed in RAM through the RAM wrappers, and smaller ones are flops.
+
+.. table:: Queues
+
+   ====================== ======= ===== =========================
+   Queue                  Entries Bits  Implementation
+   ====================== ======= ===== =========================
+   Order FIFO             258     70    ``hsm_fifo_ram``, 256 in RAM
+   Event FIFO per source  16      243   ``hsm_fifo_flop``
+   Report queue           2       289   ``hsm_fifo_flop``
+   Market-data queue      2       146   ``hsm_fifo_flop``
+   Output buffer, each    2       256   ``hsm_fifo_flop``
+   ====================== ======= ===== =========================
+
+The report queue keeps only the event fields that report beats use. The
+market-data queue holds the update already reduced to its fields.
+
+8. Status and counters
+======================
+
+``cfg.merger_idle`` is high when every queue is empty and no entry is
+being drained. It is registered, so it follows the queues by one cycle,
+and it is 1 out of reset. The counter strobes are registered one cycle
+after the transfer on the port. The following table gives them.
+
+.. table:: Counter strobes
+
+   ======================== ===============================================
+   Strobe                   Pulses for
+   ======================== ===============================================
+   ``stat.report``          every report beat transferred
+   ``stat.reject``          every ``RPT_REJECT`` beat transferred
+   ``stat.reject_reason``   the reason of that reject, held until the next
+   ``stat.fill``            every aggressor fill beat (one per fill)
+   ``stat.md_update``       every market-data beat transferred
+   ======================== ===============================================
+
+``cfg.run`` is not used. The merger drains whatever it holds whether the
+engine runs or not, so that the engine can reach idle after a stop.
+
+9. Reset
+========
+
+A low ``rst_n`` empties every queue, clears the current entry and sets
+both channel sequence numbers to 0. While it is low, ``order.ready``,
+``direct.ready``, every ``lanes[l].ready``, ``report.tvalid`` and
+``md.tvalid`` are low. The ready and valid outputs are gated with
+``rst_n`` directly, so they are also low in the first reset cycle, before
+the queue counts have been cleared. A transfer offered in the first cycle
+after reset is accepted.
+
+10. Assertions
+==============
+
+The checker ``hsm_out_merger_chk`` is bound into every instance. The
+following table gives its properties.
+
+.. table:: Checker properties
+
+   ============================ ===================================================
+   Property                     Holds that
+   ============================ ===================================================
+   ``a_report_stable``          a report beat holds its data until ``tready``
+   ``a_md_stable``              a market-data beat holds its data until ``tready``
+   ``a_report_channel_seq``     report channel numbers run 0, 1, 2, ...
+   ``a_md_channel_seq``         market-data channel numbers run 0, 1, 2, ...
+   ``a_quiet_in_reset``         both ``tvalid`` are low in reset
+   ``a_entry_seq_increasing``   each loaded entry has a larger ``seq`` than the
+                                one before it since reset
+   ``a_entry_load_when_free``   an entry is loaded only when the previous one is
+                                finished
+   ``a_mask_in_range``          no entry names a lane that is not built
+   ``a_single_pop``             at most one source is read per cycle
+   ``a_pop_drained_source``     a source is read only while it is drained
+   ``a_known_kind``             every event taken has a defined kind
+   ``a_one_last_per_source``    a source gives one end mark per entry
+   ``a_every_source_ends``      an entry finishes only after exactly one end mark
+                                from each of its sources
+   ============================ ===================================================
+
+Note that ``a_entry_seq_increasing`` fails if software loads a lower
+``SEQ_BASE`` without a reset in between.
+
+11. Message ordering model
+==========================
+
+11.1 Scope
+----------
+
+The message model ``model/order.m`` (Murphi, checked with rumur) follows
+every message from its port to the two output channels. It holds two ports,
+two lanes and queues of depth one everywhere: port FIFOs, the router input,
+the order FIFO, the direct FIFO, each lane command FIFO and lane event FIFO,
+and both output registers. Port 0 sends two messages and port 1 one.
+Timestamps range over 0 and 1 with a hold window of 1, and time advances
+freely up to 2. The lanes are either both enabled or lane 0 is disabled,
+which makes the merger skip the lowest lane.
+
+The message kinds are an add to one lane, a mass cancel (direct path and
+every enabled lane) and an all-instruments phase change. The phase change
+writes two direct events and, to each enabled lane, one uncross command and
+an end command, so the router writes several commands per lane in drain
+order. An add to a disabled lane is answered on the direct path alone. An
+add gives an acknowledgement and a fill, and a fill gives two reports and a
+trade. The router may write the order entry at any point of its message.
+
+A message that a state does not expect is an error. A lane rejects a
+command that interleaves two messages or goes back in sequence order, and
+the merger rejects an event of another message at the head of the source
+it drains.
+
+11.2 Properties and results
+---------------------------
+
+The following table gives the properties checked.
+
+.. table:: Model properties
+
+   ==================================================== ==========================
+   Property                                             Where checked
+   ==================================================== ==========================
+   A message that arrives inside the window is never    sequencer release rule
+   released after a larger key
+   Every queued message is released exactly once        invariant
+   Order entries are drained in sequence order          merger entry pop
+   Beats of each channel leave in sequence order, and   each output channel
+   inside a message in drain order
+   Every expected beat arrives once (none lost, none    output channels and final
+   duplicated)                                          rule
+   No deadlock                                          stuck-state detection
+   ==================================================== ==========================
+
+The following table gives the runs. The deadlock detection is set to
+``stuck``, and the single rule that fires once everything is answered keeps
+the final state from counting as stuck.
+
+.. table:: Model runs
+
+   ========================================== ============ ========== ========================
+   Configuration                              States       Time       Result
+   ========================================== ============ ========== ========================
+   As committed                               13,700,589   83-105 s   no error
+   Walk fed to lanes in turns (``PIECEWISE``  9,193        under 1 s  deadlock, as expected
+   1, ``WALK_UNCROSS`` 4, one message)
+   ========================================== ============ ========== ========================
+
+The second run confirms that the model can find the deadlock of a router
+that feeds the lanes of a table walk in turns. Lane 1 fills while the
+merger still waits for the end mark of lane 0, which the router cannot
+write. A release rule that ignores the window and the horizons was also
+tried and gave the in-window ordering error at once.
+
+The model first ran with four messages and three timestamps, and it was
+stopped after ten minutes at 90 million states. It was cut to the size
+above. It leaves out the following: more than three messages in flight,
+timestamps beyond 1, ingress rejects other than an add to a disabled lane,
+kills and replaces (they follow the same paths as mass cancels and adds),
+injected messages, journal stalls, port enables, and heartbeats from a
+port that still has messages to send.
+
+11.3 Findings and choices
+-------------------------
+
+The checked design raised no counterexample. The following points were
+settled while writing it and hold for the RTL.
+
+* The merger may finish a message before the router has retired it. The
+  router's own completion is not a condition of the drain.
+* The order entry may be written before, between or after the commands of
+  its message. The merger only needs it before it drains the message.
+* The merger must accept ``EVT_NONE`` with ``last`` after other events of
+  the same message, as a lane that closes a table walk with an end command
+  gives.
+* A disabled lane is left out of the mask, and the merger must never read a
+  source outside the pending set. Such a source may hold events of a later
+  message.
+
+Each of the last two points, and the piecewise deadlock pattern seen from
+the merger's side, is a directed test (section 12).
+
+11.4 Running the model
+----------------------
+
+The model is run from the repository root with the following commands.
+
+.. code-block:: sh
+
+   mkdir -p build/model_order
+   rumur --deadlock-detection stuck model/order.m -o build/model_order/order.c
+   cc -O2 -mcx16 -o build/model_order/order build/model_order/order.c -lpthread
+   build/model_order/order
+
+12. Verification
+================
+
+The unit testbench ``dv/unit/merger/tb_merger.sv`` drives random order
+entries and independent random event streams on all five sources, with
+random gaps, and random ``tready`` on both outputs. Its reference and
+message generator are classes in ``tb_merger_pkg.sv``. The reference
+computes the expected beats from sections 3 to 5 and checks every beat
+field by field, both channel numbers and the counter strobes. A watchdog stops a
+run that exceeds 400,000 cycles or gives no output for 20,000 cycles while
+beats are due. The following table gives the tests.
+
+.. table:: Unit tests
+
+   ====================== ================================================================
+   Test                   Content
+   ====================== ================================================================
+   ``merger_random_*``    2,000 or 5,000 random messages, up to 6 events per source,
+                          rates and backpressure changed every 200 messages
+   ``merger_reset_*``     random traffic with two resets in mid-traffic, each followed by
+                          a transfer on the order, direct and lane 0 inputs in the first
+                          cycle after reset
+   ``merger_directed``    latency of both paths, lane 1 backed up behind the end mark of
+                          lane 0 with 60 events, a skipped lane 0 that holds a later
+                          message, entries held back behind their events and the reverse,
+                          then random messages of up to 20 events per source
+   ``merger_count``       channel counter across six carries into the upper half, with
+                          the lower half forced close to its carry
+   ====================== ================================================================
+
+Every test passes in the simulator, and the three ``tb_merger`` variants
+also pass when the testbench is built with Verilator.
+
+Fields that must be zero are filled with random values in every event, so
+a missing zero shows as a mismatch. Eight faults placed in the RTL by hand
+(drain order, resting side, data held on backpressure, valid in reset, end
+mark ignored, fill strobe, reason dropped, quantity width) were each caught
+by these tests.
+
+13. Implementation
+==================
+
+The merger alone was synthesized at full size for the slow corner at
+600 MHz, before layout and with the port delays of the engine constraints.
+The following table gives the result.
+
+.. table:: Synthesis at full size
+
+   ====================== ==================================================
+   Item                   Value
+   ====================== ==================================================
+   Cells                  75,629
+   Registers              21,753
+   Area                   12,555 um\ :sup:`2`
+   Worst setup slack      +95 ps, lane FIFO read pointer to the order FIFO
+                          pop
+   RAM macros             4 register files of 128 x 64 (order FIFO)
+   ====================== ==================================================
+
+Most registers are the five event FIFOs (19,440 bits). They stay in flops
+because each is just under 4,096 bits. A 128-entry FIFO in RAM would hold
+eight times as many events in four register-file macros per source, at the
+cost of two more cycles on the event path.

@@ -1,0 +1,315 @@
+// ============================================================================
+// tb_merger_pkg.sv : merger reference and message generator
+// ============================================================================
+
+package tb_merger_pkg;
+
+  import hsm_pkg::*;
+
+  localparam int NUM_LANES = 4;
+  localparam int NUM_SOURCES = NUM_LANES + 1;
+
+  // ==========================================================================
+  // Reference of the event to beat mapping
+  // ==========================================================================
+
+  class merger_reference;
+
+    exec_report_t             reports        [$];
+    md_update_t               updates        [$];
+    logic         [SEQ_W-1:0] report_channel;
+    logic         [SEQ_W-1:0] md_channel;
+    int                       errors;
+
+    function new();
+      errors = 0;
+      clear();
+    endfunction
+
+    function void clear();
+      reports.delete();
+      updates.delete();
+      report_channel = '0;
+      md_channel     = '0;
+    endfunction
+
+    function void expect_report(event_t evt, logic [SEQ_W-1:0] seq, logic late, logic resting);
+      exec_report_t beat;
+      beat             = '0;
+      beat.channel_seq = report_channel;
+      beat.global_seq  = seq;
+      beat.late        = late;
+      beat.session     = evt.session;
+      case (evt.kind)
+        EVT_ACK, EVT_REJECT, EVT_CANCELLED, EVT_REPLACED: begin
+          beat.rpt_type = (evt.kind == EVT_ACK) ? RPT_ACK :
+                          (evt.kind == EVT_REJECT) ? RPT_REJECT :
+                          (evt.kind == EVT_CANCELLED) ? RPT_CANCELLED : RPT_REPLACED;
+          beat.instrument = evt.instrument;
+          beat.side = evt.side;
+          beat.order_id = evt.order_id;
+          beat.quantity = evt.quantity[15:0];
+          beat.tail.client.client_id = evt.client_id;
+          if (evt.kind inside {EVT_REJECT, EVT_CANCELLED}) beat.reason = evt.reason;
+        end
+        EVT_FILL: begin
+          beat.rpt_type = RPT_FILL;
+          beat.instrument = evt.instrument;
+          beat.quantity = evt.quantity[15:0];
+          beat.tail.fill.price = evt.price;
+          if (!resting) begin
+            beat.aggressor = 1'b1;
+            beat.side = evt.side;
+            beat.order_id = evt.order_id;
+            beat.tail.fill.leaves = evt.leaves;
+          end else begin
+            beat.session = evt.contra_session;
+            beat.side = !evt.side;
+            beat.order_id = evt.contra_order_id;
+            beat.tail.fill.leaves = evt.contra_leaves;
+          end
+        end
+        EVT_CONTROL_ACK: begin
+          beat.rpt_type = RPT_CONTROL_ACK;
+          beat.instrument = evt.instrument;
+          beat.tail.client.client_id = evt.client_id;
+        end
+        EVT_MASS_ACK: begin
+          beat.rpt_type = RPT_MASS_ACK;
+          beat.tail.client.client_id = evt.client_id;
+        end
+        default: $fatal(1, "reference asked for a report of kind %0d", evt.kind);
+      endcase
+      reports.push_back(beat);
+      report_channel++;
+    endfunction
+
+    function void expect_update(event_t evt, logic [SEQ_W-1:0] seq, logic late);
+      md_update_t beat;
+      beat             = '0;
+      beat.channel_seq = md_channel;
+      beat.global_seq  = seq;
+      beat.late        = late;
+      beat.instrument  = evt.instrument;
+      case (evt.kind)
+        EVT_FILL, EVT_LEVEL: begin
+          beat.md_type = (evt.kind == EVT_FILL) ? MD_TRADE : MD_LEVEL;
+          beat.side = evt.side;
+          beat.price = evt.price;
+          beat.quantity = evt.quantity;
+        end
+        EVT_AUCTION: begin
+          beat.md_type = MD_AUCTION;
+          beat.price = evt.price;
+          beat.quantity = evt.quantity;
+        end
+        EVT_PHASE: begin
+          beat.md_type = MD_PHASE;
+          beat.phase   = evt.phase;
+        end
+        EVT_REFERENCE: begin
+          beat.md_type = MD_REFERENCE;
+          beat.price   = evt.price;
+        end
+        default: $fatal(1, "reference asked for an update of kind %0d", evt.kind);
+      endcase
+      updates.push_back(beat);
+      md_channel++;
+    endfunction
+
+    function void expect_event(event_t evt, logic [SEQ_W-1:0] seq, logic late);
+      case (evt.kind)
+        EVT_ACK, EVT_REJECT, EVT_CANCELLED, EVT_REPLACED, EVT_CONTROL_ACK, EVT_MASS_ACK:
+        expect_report(evt, seq, late, 1'b0);
+        EVT_FILL: begin
+          expect_report(evt, seq, late, 1'b0);
+          expect_report(evt, seq, late, 1'b1);
+          expect_update(evt, seq, late);
+        end
+        EVT_LEVEL, EVT_AUCTION, EVT_PHASE, EVT_REFERENCE: expect_update(evt, seq, late);
+        default: ;
+      endcase
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Checks
+    // ------------------------------------------------------------------------
+
+    function void mismatch(string text, int cycle);
+      errors++;
+      if (errors < 20) $display("MISMATCH %s at cycle %0d", text, cycle);
+    endfunction
+
+    function void check_field(string channel, string field, logic [63:0] got, logic [63:0] want,
+                              int cycle);
+      if (got !== want) begin
+        mismatch($sformatf("%s %s got 0x%0h expected 0x%0h", channel, field, got, want), cycle);
+      end
+    endfunction
+
+    function void check_report(exec_report_t got, int cycle);
+      exec_report_t want;
+      if (reports.size() == 0) begin
+        mismatch("report beat with none expected", cycle);
+        return;
+      end
+      want = reports.pop_front();
+      check_field("report", "channel_seq", got.channel_seq, want.channel_seq, cycle);
+      check_field("report", "global_seq", got.global_seq, want.global_seq, cycle);
+      check_field("report", "rpt_type", 64'(got.rpt_type), 64'(want.rpt_type), cycle);
+      check_field("report", "reason", 64'(got.reason), 64'(want.reason), cycle);
+      check_field("report", "late", 64'(got.late), 64'(want.late), cycle);
+      check_field("report", "side", 64'(got.side), 64'(want.side), cycle);
+      check_field("report", "aggressor", 64'(got.aggressor), 64'(want.aggressor), cycle);
+      check_field("report", "session", 64'(got.session), 64'(want.session), cycle);
+      check_field("report", "instrument", 64'(got.instrument), 64'(want.instrument), cycle);
+      check_field("report", "order_id", 64'(got.order_id), 64'(want.order_id), cycle);
+      check_field("report", "quantity", 64'(got.quantity), 64'(want.quantity), cycle);
+      check_field("report", "tail", 64'(got.tail.client.client_id), 64'(want.tail.client.client_id),
+                  cycle);
+      check_field("report", "reserved", 64'(got.tail.client.reserved),
+                  64'(want.tail.client.reserved), cycle);
+    endfunction
+
+    function void check_update(md_update_t got, int cycle);
+      md_update_t want;
+      if (updates.size() == 0) begin
+        mismatch("market-data beat with none expected", cycle);
+        return;
+      end
+      want = updates.pop_front();
+      check_field("md", "channel_seq", got.channel_seq, want.channel_seq, cycle);
+      check_field("md", "global_seq", got.global_seq, want.global_seq, cycle);
+      check_field("md", "md_type", 64'(got.md_type), 64'(want.md_type), cycle);
+      check_field("md", "late", 64'(got.late), 64'(want.late), cycle);
+      check_field("md", "side", 64'(got.side), 64'(want.side), cycle);
+      check_field("md", "instrument", 64'(got.instrument), 64'(want.instrument), cycle);
+      check_field("md", "price", 64'(got.price), 64'(want.price), cycle);
+      check_field("md", "quantity", 64'(got.quantity), 64'(want.quantity), cycle);
+      check_field("md", "phase", 64'(got.phase), 64'(want.phase), cycle);
+      check_field("md", "reserved", 64'(got.reserved), 64'(want.reserved), cycle);
+    endfunction
+
+  endclass
+
+  // ==========================================================================
+  // Message generator
+  // ==========================================================================
+
+  // Source 0 is the direct path, source l + 1 is lane l
+  class merger_stimulus;
+
+    event_t                      source_queue  [NUM_SOURCES] [$];
+    order_entry_t                order_queue   [          $];
+    logic            [SEQ_W-1:0] next_seq;
+    int                          messages_made;
+    merger_reference             reference;
+
+    function new(merger_reference reference);
+      this.reference = reference;
+      messages_made  = 0;
+      next_seq       = '0;
+    endfunction
+
+    function void clear();
+      for (int s = 0; s < NUM_SOURCES; s++) source_queue[s].delete();
+      order_queue.delete();
+      next_seq = SEQ_W'({$urandom, $urandom});
+    endfunction
+
+    // Every field holds random bits, so a field the merger must clear shows
+    function event_t random_event(logic [3:0] kind, logic last);
+      event_t evt;
+      evt = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      evt.kind = kind;
+      evt.last = last;
+      return evt;
+    endfunction
+
+    function logic [3:0] random_kind(int source);
+      if (source == 0) begin
+        case ($urandom_range(
+            4
+        ))
+          0: return EVT_REJECT;
+          1: return EVT_CONTROL_ACK;
+          2: return EVT_MASS_ACK;
+          3: return EVT_PHASE;
+          default: return EVT_REFERENCE;
+        endcase
+      end
+      case ($urandom_range(
+          9
+      ))
+        0: return EVT_ACK;
+        1: return EVT_REJECT;
+        2, 3: return EVT_FILL;
+        4: return EVT_CANCELLED;
+        5: return EVT_REPLACED;
+        6, 7: return EVT_LEVEL;
+        8: return EVT_AUCTION;
+        default: return EVT_NONE;
+      endcase
+    endfunction
+
+    // Adds one message: its order entry, its events on each named source and
+    // the beats the reference expects, in drain order. Source long_source
+    // gets long_events events.
+    function void add_message(logic direct, logic [NUM_LANES-1:0] lanes, int max_events,
+                              int long_source, int long_events);
+      order_entry_t entry;
+      logic [NUM_SOURCES-1:0] sources;
+      int count;
+      event_t evt;
+
+      entry        = '0;
+      entry.seq    = next_seq;
+      entry.late   = $urandom_range(7) == 0;
+      entry.direct = direct;
+      entry.lanes  = lanes;
+      order_queue.push_back(entry);
+      sources = {lanes, direct};
+
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        if (sources[s]) begin
+          count = (s == long_source) ? long_events : 1 + $urandom_range(max_events - 1);
+
+          // A source with nothing to say gives a lone end mark
+          if ((s != long_source) && ($urandom_range(9) == 0)) begin
+            count = 0;
+          end
+          if (count == 0) begin
+            source_queue[s].push_back(random_event(EVT_NONE, 1'b1));
+          end
+
+          for (int i = 0; i < count; i++) begin
+            evt = random_event(random_kind(s), i == count - 1);
+            source_queue[s].push_back(evt);
+            reference.expect_event(evt, entry.seq, entry.late);
+          end
+        end
+      end
+
+      next_seq = next_seq + 1 + (($urandom_range(15) == 0) ? $urandom_range(5) : 0);
+      messages_made++;
+    endfunction
+
+    function void add_random_message(int max_events);
+      logic direct;
+      logic [NUM_LANES-1:0] lanes;
+      do begin
+        direct = $urandom_range(2) == 0;
+        case ($urandom_range(
+            3
+        ))
+          0: lanes = '0;
+          1, 2: lanes = NUM_LANES'(1 << $urandom_range(NUM_LANES - 1));
+          default: lanes = NUM_LANES'($urandom);
+        endcase
+      end while (!direct && (lanes == '0));
+      add_message(direct, lanes, max_events, -1, 0);
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,595 @@
+// ============================================================================
+// hsm_out_merger.sv : sequence-ordered drain of lanes into output streams
+// ============================================================================
+
+module hsm_out_merger
+  import hsm_pkg::*;
+#(
+    parameter int NUM_LANES = FULL_LANES
+) (
+    input logic               clk,
+    input logic               rst_n,
+          hsm_order_if.merger order,
+          hsm_event_if.merger direct,
+          hsm_event_if.merger lanes [NUM_LANES],
+          hsm_axis_if.source  report,
+          hsm_axis_if.source  md,
+          hsm_cfg_if.merger   cfg,
+          hsm_stat_if.merger  stat
+);
+
+  // ==========================================================================
+  // Sizes and local types
+  // ==========================================================================
+
+  // Source 0 is the direct path and source l + 1 is lane l, so the drain
+  // order is ascending source index.
+  localparam int NUM_SOURCES = NUM_LANES + 1;
+  localparam int EVENT_FIFO_DEPTH = 16;
+  localparam int EVENT_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1);
+  localparam int ORDER_COUNT_W = $clog2(ORDER_FIFO_DEPTH + 3);
+  localparam int QUEUE_DEPTH = 2;
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  // Report and market-data type of an event with no beat on that channel
+  localparam logic [3:0] NO_BEAT = 4'd0;
+
+  // Report queue items keep only what the two kinds of report beat use
+  typedef struct packed {
+    logic [SEQ_W-1:0]       seq;
+    logic                   late;
+    logic [3:0]             kind;
+    logic [REASON_W-1:0]    reason;
+    logic                   side;
+    logic [INSTR_W-1:0]     instrument;
+    logic [SESSION_W-1:0]   session;
+    order_id_t              order_id;
+    logic [QTY_W-1:0]       quantity;
+    logic [QTY_W-1:0]       leaves;
+    logic [PRICE_W-1:0]     price;
+    logic [CLIENT_ID_W-1:0] client_id;
+    logic [SESSION_W-1:0]   contra_session;
+    order_id_t              contra_order_id;
+    logic [QTY_W-1:0]       contra_leaves;
+  } report_item_t;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]   seq;
+    logic               late;
+    logic [3:0]         md_type;
+    logic               side;
+    logic [INSTR_W-1:0] instrument;
+    logic [PRICE_W-1:0] price;
+    logic [TOTAL_W-1:0] quantity;
+    logic [1:0]         phase;
+  } md_item_t;
+
+  localparam int REPORT_ITEM_W = $bits(report_item_t);
+  localparam int MD_ITEM_W = $bits(md_item_t);
+
+  // ==========================================================================
+  // Event kind decode
+  // ==========================================================================
+
+  function automatic logic [3:0] report_type(logic [3:0] kind);
+    case (kind)
+      EVT_ACK:         return RPT_ACK;
+      EVT_REJECT:      return RPT_REJECT;
+      EVT_FILL:        return RPT_FILL;
+      EVT_CANCELLED:   return RPT_CANCELLED;
+      EVT_REPLACED:    return RPT_REPLACED;
+      EVT_CONTROL_ACK: return RPT_CONTROL_ACK;
+      EVT_MASS_ACK:    return RPT_MASS_ACK;
+      default:         return NO_BEAT;
+    endcase
+  endfunction
+
+  function automatic logic [3:0] md_type(logic [3:0] kind);
+    case (kind)
+      EVT_FILL:      return MD_TRADE;
+      EVT_LEVEL:     return MD_LEVEL;
+      EVT_AUCTION:   return MD_AUCTION;
+      EVT_PHASE:     return MD_PHASE;
+      EVT_REFERENCE: return MD_REFERENCE;
+      default:       return NO_BEAT;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Order FIFO
+  // ==========================================================================
+
+  logic                             order_in_ready;
+  logic                             order_out_valid;
+  logic                             order_pop;
+  order_entry_t                     order_head;
+  logic         [ORDER_COUNT_W-1:0] order_count;
+  logic         [  NUM_SOURCES-1:0] head_sources;
+
+  hsm_fifo_ram #(
+      .WIDTH(ORDER_ENTRY_W),
+      .DEPTH(ORDER_FIFO_DEPTH)
+  ) u_order_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (order.valid),
+      .in_ready (order_in_ready),
+      .in_data  (order.entry),
+      .out_valid(order_out_valid),
+      .out_ready(order_pop),
+      .out_data (order_head),
+      .count    (order_count)
+  );
+
+  assign order.ready  = rst_n && order_in_ready;
+  assign head_sources = {order_head.lanes[NUM_LANES-1:0], order_head.direct};
+
+  // ==========================================================================
+  // Event FIFOs, one per source
+  // ==========================================================================
+
+  logic                       source_in_ready[NUM_SOURCES];
+  logic                       head_valid     [NUM_SOURCES];
+  logic                       head_pop       [NUM_SOURCES];
+  event_t                     head_evt       [NUM_SOURCES];
+  logic   [EVENT_COUNT_W-1:0] source_count   [NUM_SOURCES];
+
+  hsm_fifo_flop #(
+      .WIDTH(EVENT_W),
+      .DEPTH(EVENT_FIFO_DEPTH)
+  ) u_direct_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (direct.valid),
+      .in_ready (source_in_ready[0]),
+      .in_data  (direct.evt),
+      .out_valid(head_valid[0]),
+      .out_ready(head_pop[0]),
+      .out_data (head_evt[0]),
+      .count    (source_count[0])
+  );
+
+  assign direct.ready = rst_n && source_in_ready[0];
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+
+    hsm_fifo_flop #(
+        .WIDTH(EVENT_W),
+        .DEPTH(EVENT_FIFO_DEPTH)
+    ) u_lane_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (lanes[l].valid),
+        .in_ready (source_in_ready[l+1]),
+        .in_data  (lanes[l].evt),
+        .out_valid(head_valid[l+1]),
+        .out_ready(head_pop[l+1]),
+        .out_data (head_evt[l+1]),
+        .count    (source_count[l+1])
+    );
+
+    assign lanes[l].ready = rst_n && source_in_ready[l+1];
+
+  end
+
+  // ==========================================================================
+  // Current order entry
+  // ==========================================================================
+
+  logic                     entry_valid;
+  logic   [      SEQ_W-1:0] entry_seq;
+  logic                     entry_late;
+  logic   [NUM_SOURCES-1:0] entry_pending;
+  logic   [NUM_SOURCES-1:0] drain_select;
+  logic   [NUM_SOURCES-1:0] pending_after;
+  logic                     entry_finish;
+  logic                     entry_load;
+
+  logic                     take;
+  event_t                   take_evt;
+  logic                     take_valid;
+  logic   [            3:0] take_report_type;
+  logic   [            3:0] take_md_type;
+
+  // Lowest pending source
+  always_comb begin
+    drain_select = '0;
+    for (int s = NUM_SOURCES - 1; s >= 0; s--) begin
+      if (entry_pending[s]) begin
+        drain_select    = '0;
+        drain_select[s] = 1'b1;
+      end
+    end
+  end
+
+  assign pending_after = entry_pending & ~drain_select;
+
+  // An entry with no source left finishes without a take, so a malformed
+  // entry cannot stall the drain.
+  assign entry_finish  = entry_valid &&
+      ((take && take_evt.last && (pending_after == '0)) || (entry_pending == '0));
+  assign entry_load = order_out_valid && (!entry_valid || entry_finish);
+  assign order_pop = entry_load;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_valid   <= 1'b0;
+      entry_pending <= '0;
+    end else begin
+      if (entry_load || entry_finish) begin
+        entry_valid <= entry_load;
+      end
+      if (entry_load) begin
+        entry_pending <= head_sources;
+      end else if (take && take_evt.last) begin
+        entry_pending <= pending_after;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_load) begin
+      entry_seq  <= order_head.seq;
+      entry_late <= order_head.late;
+    end
+  end
+
+  // ==========================================================================
+  // Event selection
+  // ==========================================================================
+
+  logic report_queue_ready;
+  logic md_queue_ready;
+
+  always_comb begin
+    take_evt   = '0;
+    take_valid = 1'b0;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      take_evt   = take_evt | (drain_select[s] ? head_evt[s] : '0);
+      take_valid = take_valid | (drain_select[s] && head_valid[s]);
+    end
+  end
+
+  assign take_report_type = report_type(take_evt.kind);
+  assign take_md_type = md_type(take_evt.kind);
+
+  // Events with no output (NONE end marks) are taken like the others
+  assign take = entry_valid && take_valid &&
+      (report_queue_ready || (take_report_type == NO_BEAT)) &&
+      (md_queue_ready || (take_md_type == NO_BEAT));
+
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_pop
+    assign head_pop[s] = take && drain_select[s];
+  end
+
+  // ==========================================================================
+  // Channel queues
+  // ==========================================================================
+
+  report_item_t                     report_in_item;
+  report_item_t                     report_item;
+  logic                             report_push;
+  logic                             report_item_valid;
+  logic                             report_item_pop;
+  logic         [QUEUE_COUNT_W-1:0] report_queue_count;
+  md_item_t                         md_in_item;
+  md_item_t                         md_item;
+  logic                             md_push;
+  logic                             md_item_valid;
+  logic                             md_item_pop;
+  logic         [QUEUE_COUNT_W-1:0] md_queue_count;
+
+  assign report_push = take && (take_report_type != NO_BEAT);
+  assign md_push     = take && (take_md_type != NO_BEAT);
+
+  always_comb begin
+    report_in_item                 = '0;
+    report_in_item.seq             = entry_seq;
+    report_in_item.late            = entry_late;
+    report_in_item.kind            = take_evt.kind;
+    report_in_item.reason          = take_evt.reason;
+    report_in_item.side            = take_evt.side;
+    report_in_item.instrument      = take_evt.instrument;
+    report_in_item.session         = take_evt.session;
+    report_in_item.order_id        = take_evt.order_id;
+    report_in_item.quantity        = take_evt.quantity[QTY_W-1:0];
+    report_in_item.leaves          = take_evt.leaves;
+    report_in_item.price           = take_evt.price;
+    report_in_item.client_id       = take_evt.client_id;
+    report_in_item.contra_session  = take_evt.contra_session;
+    report_in_item.contra_order_id = take_evt.contra_order_id;
+    report_in_item.contra_leaves   = take_evt.contra_leaves;
+  end
+
+  // Market-data beats are reduced to their fields here
+  always_comb begin
+    md_in_item            = '0;
+    md_in_item.seq        = entry_seq;
+    md_in_item.late       = entry_late;
+    md_in_item.md_type    = take_md_type;
+    md_in_item.instrument = take_evt.instrument;
+    case (take_evt.kind)
+      EVT_FILL, EVT_LEVEL: begin
+        md_in_item.side     = take_evt.side;
+        md_in_item.price    = take_evt.price;
+        md_in_item.quantity = take_evt.quantity;
+      end
+      EVT_AUCTION: begin
+        md_in_item.price    = take_evt.price;
+        md_in_item.quantity = take_evt.quantity;
+      end
+      EVT_REFERENCE: begin
+        md_in_item.price = take_evt.price;
+      end
+      EVT_PHASE: begin
+        md_in_item.phase = take_evt.phase;
+      end
+      default: ;
+    endcase
+  end
+
+  hsm_fifo_flop #(
+      .WIDTH(REPORT_ITEM_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_report_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (report_push),
+      .in_ready (report_queue_ready),
+      .in_data  (report_in_item),
+      .out_valid(report_item_valid),
+      .out_ready(report_item_pop),
+      .out_data (report_item),
+      .count    (report_queue_count)
+  );
+
+  hsm_fifo_flop #(
+      .WIDTH(MD_ITEM_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_md_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (md_push),
+      .in_ready (md_queue_ready),
+      .in_data  (md_in_item),
+      .out_valid(md_item_valid),
+      .out_ready(md_item_pop),
+      .out_data (md_item),
+      .count    (md_queue_count)
+  );
+
+  // ==========================================================================
+  // Report beats
+  // ==========================================================================
+
+  logic                             report_out_ready;
+  logic                             report_out_valid;
+  logic                             report_valid;
+  logic                             report_ready;
+  logic         [       BEAT_W-1:0] report_out_data;
+  logic         [QUEUE_COUNT_W-1:0] report_out_count;
+  logic                             report_beat_push;
+  logic                             report_resting;
+  logic                             report_is_fill;
+  logic         [        SEQ_W-1:0] report_channel_seq;
+  exec_report_t                     report_beat;
+
+  assign report_is_fill   = report_item.kind == EVT_FILL;
+  assign report_beat_push = report_item_valid && report_out_ready;
+  assign report_item_pop  = report_beat_push && (!report_is_fill || report_resting);
+
+  // A fill gives the aggressor beat, then the resting beat
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_resting <= 1'b0;
+    end else if (report_beat_push && report_is_fill) begin
+      report_resting <= !report_resting;
+    end
+  end
+
+  always_comb begin
+    report_item_t evt;
+    logic         has_order;
+    logic         has_client;
+
+    evt                     = report_item;
+    has_order               = evt.kind inside {EVT_ACK, EVT_REJECT, EVT_CANCELLED, EVT_REPLACED};
+    has_client              = evt.kind != EVT_FILL;
+
+    report_beat             = '0;
+    report_beat.channel_seq = report_channel_seq;
+    report_beat.global_seq  = evt.seq;
+    report_beat.late        = evt.late;
+    report_beat.rpt_type    = report_type(evt.kind);
+    report_beat.session     = evt.session;
+
+    if (evt.kind != EVT_MASS_ACK) begin
+      report_beat.instrument = evt.instrument;
+    end
+    if (has_client) begin
+      report_beat.tail.client.client_id = evt.client_id;
+    end
+    if (evt.kind inside {EVT_REJECT, EVT_CANCELLED}) begin
+      report_beat.reason = evt.reason;
+    end
+    if (has_order) begin
+      report_beat.side     = evt.side;
+      report_beat.order_id = evt.order_id;
+      report_beat.quantity = evt.quantity;
+    end
+
+    if (report_is_fill) begin
+      report_beat.quantity        = evt.quantity;
+      report_beat.tail.fill.price = evt.price;
+      if (report_resting) begin
+        report_beat.session          = evt.contra_session;
+        report_beat.side             = !evt.side;
+        report_beat.order_id         = evt.contra_order_id;
+        report_beat.tail.fill.leaves = evt.contra_leaves;
+      end else begin
+        report_beat.aggressor        = 1'b1;
+        report_beat.side             = evt.side;
+        report_beat.order_id         = evt.order_id;
+        report_beat.tail.fill.leaves = evt.leaves;
+      end
+    end
+  end
+
+  hsm_out_merger_count u_report_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (report_beat_push),
+      .value(report_channel_seq)
+  );
+
+  hsm_fifo_flop #(
+      .WIDTH(BEAT_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_report_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (report_beat_push),
+      .in_ready (report_out_ready),
+      .in_data  (report_beat),
+      .out_valid(report_out_valid),
+      .out_ready(report_ready),
+      .out_data (report_out_data),
+      .count    (report_out_count)
+  );
+
+  assign report_valid  = rst_n && report_out_valid;
+  assign report_ready  = report.tready;
+  assign report.tvalid = report_valid;
+  assign report.tdata  = report_out_data;
+  assign report.tlast  = 1'b1;
+
+  // ==========================================================================
+  // Market-data beats
+  // ==========================================================================
+
+  logic                           md_out_ready;
+  logic                           md_out_valid;
+  logic                           md_valid;
+  logic                           md_ready;
+  logic       [       BEAT_W-1:0] md_out_data;
+  logic       [QUEUE_COUNT_W-1:0] md_out_count;
+  logic                           md_beat_push;
+  logic       [        SEQ_W-1:0] md_channel_seq;
+  md_update_t                     md_beat;
+
+  assign md_beat_push = md_item_valid && md_out_ready;
+  assign md_item_pop  = md_beat_push;
+
+  always_comb begin
+    md_beat             = '0;
+    md_beat.channel_seq = md_channel_seq;
+    md_beat.global_seq  = md_item.seq;
+    md_beat.late        = md_item.late;
+    md_beat.md_type     = md_item.md_type;
+    md_beat.side        = md_item.side;
+    md_beat.instrument  = md_item.instrument;
+    md_beat.price       = md_item.price;
+    md_beat.quantity    = md_item.quantity;
+    md_beat.phase       = md_item.phase;
+  end
+
+  hsm_out_merger_count u_md_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (md_beat_push),
+      .value(md_channel_seq)
+  );
+
+  hsm_fifo_flop #(
+      .WIDTH(BEAT_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_md_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (md_beat_push),
+      .in_ready (md_out_ready),
+      .in_data  (md_beat),
+      .out_valid(md_out_valid),
+      .out_ready(md_ready),
+      .out_data (md_out_data),
+      .count    (md_out_count)
+  );
+
+  assign md_valid  = rst_n && md_out_valid;
+  assign md_ready  = md.tready;
+  assign md.tvalid = md_valid;
+  assign md.tdata  = md_out_data;
+  assign md.tlast  = 1'b1;
+
+  // ==========================================================================
+  // Counter strobes
+  // ==========================================================================
+
+  // Only the type, reason and aggressor bits of the sent beat are counted
+  /* verilator lint_off UNUSEDSIGNAL */
+  exec_report_t report_sent;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         report_handshake;
+  logic         md_handshake;
+
+  assign report_sent      = report_out_data;
+  assign report_handshake = report_valid && report_ready;
+  assign md_handshake     = md_valid && md_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat.report    <= 1'b0;
+      stat.reject    <= 1'b0;
+      stat.fill      <= 1'b0;
+      stat.md_update <= 1'b0;
+    end else begin
+      if (stat.report != report_handshake) begin
+        stat.report <= report_handshake;
+      end
+      if (stat.reject != (report_handshake && (report_sent.rpt_type == RPT_REJECT))) begin
+        stat.reject <= report_handshake && (report_sent.rpt_type == RPT_REJECT);
+      end
+      if (stat.fill != (report_handshake && (report_sent.rpt_type == RPT_FILL) &&
+                        report_sent.aggressor)) begin
+        stat.fill <= report_handshake && (report_sent.rpt_type == RPT_FILL) &&
+            report_sent.aggressor;
+      end
+      if (stat.md_update != md_handshake) begin
+        stat.md_update <= md_handshake;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_handshake && (report_sent.rpt_type == RPT_REJECT)) begin
+      stat.reject_reason <= report_sent.reason;
+    end
+  end
+
+  // ==========================================================================
+  // Idle status
+  // ==========================================================================
+
+  logic sources_empty;
+  logic merger_empty;
+
+  always_comb begin
+    sources_empty = 1'b1;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      sources_empty = sources_empty && (source_count[s] == '0);
+    end
+  end
+
+  assign merger_empty = (order_count == '0) && !entry_valid && sources_empty &&
+      (report_queue_count == '0) && (md_queue_count == '0) &&
+      (report_out_count == '0) && (md_out_count == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg.merger_idle <= 1'b1;
+    end else if (cfg.merger_idle != merger_empty) begin
+      cfg.merger_idle <= merger_empty;
+    end
+  end
+
+endmodule

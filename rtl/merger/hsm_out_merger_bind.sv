@@ -1,0 +1,26 @@
+// ============================================================================
+// hsm_out_merger_bind.sv : checker bind of the output merger
+// ============================================================================
+
+bind hsm_out_merger hsm_out_merger_chk #(
+    .NUM_LANES(NUM_LANES)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .seq_base_load(cfg.seq_base_load),
+    .report_valid (report_valid),
+    .report_ready (report_ready),
+    .report_data  (report_out_data),
+    .md_valid     (md_valid),
+    .md_ready     (md_ready),
+    .md_data      (md_out_data),
+    .entry_load   (entry_load),
+    .order_head   (order_head),
+    .entry_valid  (entry_valid),
+    .entry_pending(entry_pending),
+    .drain_select (drain_select),
+    .entry_finish (entry_finish),
+    .take         (take),
+    .take_evt     (take_evt),
+    .head_pop     (head_pop)
+);

@@ -1,0 +1,2 @@
+rtl/merger/hsm_out_merger_count.sv
+rtl/merger/hsm_out_merger.sv

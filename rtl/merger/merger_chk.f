@@ -1,0 +1,2 @@
+rtl/merger/hsm_out_merger_chk.sv
+rtl/merger/hsm_out_merger_bind.sv
