@@ -625,10 +625,13 @@ carries the time of day.
 Registers
 =========
 
-The APB4 port reaches 32-bit registers at the byte addresses below. An
-access to an unmapped address completes with PSLVERR and no effect. A
-64-bit value is read as LO then HI, and reading LO latches HI. The following
-table gives the map.
+The APB4 port reaches 32-bit registers at the byte addresses below. Writes
+honour PSTRB per byte, and PPROT is ignored. An access to an unmapped or
+unaligned address, an INSTR_CMD write of 2 while the engine is not stopped,
+and a KILL_SESSION write while an earlier kill is pending complete with
+PSLVERR and no effect. A write to a read-only register is ignored, and a
+write-only register reads as 0. A 64-bit value is read as LO then HI, and
+reading LO latches HI. The following table gives the map.
 
 .. table:: Register map
 
@@ -699,9 +702,11 @@ The session entry is a 128-bit word. The following table gives its fields.
    ============= ========= ==================================================
 
 SESS_CMD and INSTR_CMD hold PREADY low until the table has been read or
-written. An instrument write while the engine is not stopped completes with
-PSLVERR and no change. The engine is stopped when CTRL.RUN is low and
-STATUS.IDLE is set.
+written, and every other access completes without a wait state. The engine
+is stopped when CTRL.RUN is low and the sequencer, the router, the merger
+and every port are idle, which STATUS.IDLE shows. The journal may still be
+writing records then, and JRN_COMMIT shows its progress. Counters lag their
+events by one cycle.
 
 Reset
 =====

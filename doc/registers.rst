@@ -36,64 +36,11 @@ its progress.
 2 Register Map
 ==============
 
-The following table gives the map. Reset values are 0 unless given.
-
-.. table:: Register map
-
-   ======= ================== ====== ========== ===========================================
-   Offset  Name               Access Reset      Fields
-   ======= ================== ====== ========== ===========================================
-   0x000   ID                 RO     0x48534D45 Block identifier
-   0x004   CTRL               RW     0          [0] RUN
-   0x008   STATUS             RO     note 1     [0] IDLE, [1] JRN_ERROR
-   0x00C   PORT_ENABLE        RW     0          [15:0] one bit per port
-   0x010   LANE_ENABLE        RW     0          [3:0] one bit per lane, bits at or above
-                                                NUM_LANES read as 0
-   0x014   HOLD_WINDOW        RW     0          [12:0] ns
-   0x018   MAX_QUANTITY       RW     0xFFFF     [15:0]
-   0x020   SEQ_BASE_LO        RW     0          Sequence number of the next release, bits
-                                                31:0
-   0x024   SEQ_BASE_HI        RW     0          Bits 63:32. A write while stopped loads
-                                                the sequencer
-   0x028   NEXT_SEQ_LO        RO     note 2     Next sequence number, bits 31:0
-   0x02C   NEXT_SEQ_HI        RO     note 2     Bits 63:32
-   0x030   JRN_BASE_LO        RW     0          [31:12] ring base address bits 31:12
-   0x034   JRN_BASE_HI        RW     0          [15:0] ring base address bits 47:32
-   0x038   JRN_PAGES_LOG2     RW     0          [4:0] ring of 2^n pages
-   0x03C   JRN_IDLE_FLUSH     RW     64         [15:0] idle cycles before a partial burst
-   0x040   JRN_COMMIT_LO      RO     note 2     Records committed, bits 31:0
-   0x044   JRN_COMMIT_HI      RO     note 2     Bits 63:32
-   0x048   JRN_CONSUMER_LO    RW     0          Records read by software, bits 31:0
-   0x04C   JRN_CONSUMER_HI    RW     0          Bits 63:32. A write applies both halves
-   0x050   JRN_STATUS         RO     note 2     [0] ERROR, [7:4] FAILED bursts
-   0x054   JRN_RETRY          WO     ..         [0] write 1 to retry failed bursts
-   0x060   KILL_SESSION       WO     ..         [11:0] session to kill
-   0x080   SESS_INDEX         RW     0          [11:0] session, [11:8] is its port
-   0x084   SESS_DATA0         RW     0          Session entry bits 31:0
-   0x088   SESS_DATA1         RW     0          Session entry bits 63:32
-   0x08C   SESS_DATA2         RW     0          Session entry bits 95:64
-   0x090   SESS_DATA3         RW     0          Session entry bits 127:96
-   0x094   SESS_FLAGS         RW     0          [0] configured, [1] enabled, [2] killed
-   0x098   SESS_CMD           WO     ..         [1:0] 1 read entry, 2 write entry
-   0x0A0   INSTR_INDEX        RW     0          [9:0] instrument
-   0x0A4   INSTR_BASE         RW     0          Band base price, signed
-   0x0A8   INSTR_REF          RW     0          Reference price, signed
-   0x0AC   INSTR_INFO         RW     0          [1:0] lane, [9:2] local index,
-                                                [11:10] phase, [12] configured
-   0x0B0   INSTR_CMD          WO     ..         [1:0] 1 read entry, 2 write entry
-   0x100   CNT_RELEASED       RO     0          Messages released, LO at +0, HI at +4
-   0x108   CNT_LATE           RO     0          Late messages
-   0x110   CNT_STALL_JOURNAL  RO     0          Cycles a release waited for the journal
-   0x118   CNT_STALL_ROUTER   RO     0          Cycles a release waited for the router
-   0x120   CNT_REPORTS        RO     0          Execution reports sent
-   0x128   CNT_REJECTS        RO     0          Reject reports sent
-   0x130   CNT_FILLS          RO     0          Fills
-   0x138   CNT_MD_UPDATES     RO     0          Market-data updates sent
-   ======= ================== ====== ========== ===========================================
-
-Note 1: STATUS is computed from the unit status, so after reset it reads
-1 once every unit reports idle. Note 2: these registers show unit status
-and read 0 after reset only because the units reset their own values.
+The register map, with offsets, fields, access and reset values, is given
+in the Hongshui-ME Interface specification, section "Registers", and in
+``sw/hsm_regs.h``. STATUS reads 1 once every unit reports idle after
+reset. NEXT_SEQ, JRN_COMMIT and JRN_STATUS show unit status and read 0
+after reset because the units reset their own values.
 
 3 Settings
 ==========
