@@ -1,0 +1,206 @@
+==================
+Sequencer
+==================
+
+1 Design
+========
+
+The sequencer (``hsm_sequencer``) merges the heads of the 16 port FIFOs into
+one global sequence. It keeps a 16 x 16 comparison matrix of the port heads
+in registers, picks the head with the smallest key, and releases it when the
+time rule or the horizon rule allows. A released message takes the next
+64-bit sequence number and the late flag and is held in an output register
+until the journal writer and the router both take it.
+
+Every head is compared with every other head in the cycle it becomes visible,
+and the winner (the row that beats all others) is found and released in the
+next cycle. A pop changes only one head, so one message is released every two
+cycles under load (300 M messages/s at 600 MHz).
+
+The checker ``hsm_sequencer_chk`` is bound to the unit and holds its
+concurrent assertions.
+
+2 Ports
+=======
+
+The unit has the following ports.
+
+==========  ====================  =============================================
+Port        Type                  Use
+==========  ====================  =============================================
+clk         input                 Clock
+rst_n       input                 Synchronous reset, active low
+tod         input [63:0]          Time of day in ns, never decreasing
+ports[16]   hsm_port_if           Port heads, watermarks, active, pop, frontier
+out         hsm_seq_if            Sequenced message to journal and router
+cfg         hsm_cfg_if            run, hold_window, seq_base, seq_base_load,
+                                  next_seq, seq_idle
+stat        hsm_stat_if           released, late, late_port, stall strobes
+==========  ====================  =============================================
+
+The port side must present its next head in the cycle after a pop and hold
+a head stable until it is popped. On re-enable, the watermark must be raised
+to ``frontier_ts`` no later than the cycle in which ``active`` rises.
+
+3 Key and comparison
+====================
+
+The key of a head on port p is ``{key_ts, (p - key_ts[3:0]) mod 16}``, 68
+bits, and the smaller key goes first. Two ports never have equal keys, so
+ties at the same nanosecond rotate by port. A comparator computes the upper
+32-bit comparison and the lower 36-bit comparison in parallel and combines
+them, so keys are exact over the full 64-bit range and no comparison wraps.
+
+The matrix keeps one bit for each of the 120 port pairs. Each bit, and the
+per-head flags below, is computed from the port interface in every cycle
+that both heads are valid and registered.
+
+4 Release rule
+==============
+
+The winner W is the valid head whose row beats every other valid head. It is
+released when all of the following hold:
+
+* ``cfg.run`` is set;
+* the output register is empty or is transferring in this cycle;
+* no release happened in the previous cycle (the matrix does not yet show the
+  new head of the popped port);
+* the time rule or the horizon rule holds.
+
+The time rule holds when ``tod - key_ts >= hold_window``. It is evaluated as
+``key_ts <= tod - hold_window``, where the limit is built over two register
+stages (low half with borrow, then high half) and compared per head in the
+compare stage. A limit that is up to three cycles old is safe because the
+time of day never decreases. Before ``tod`` reaches ``hold_window`` the limit
+is invalid and the time rule never holds.
+
+The horizon rule holds when the key of W is below the horizon of every other
+active port. Non-empty ports are covered by the matrix. The horizon of an
+empty active port is ``{watermark, (p - watermark[3:0]) mod 16}``, and these
+keys are reduced by a pipelined minimum. Inactive ports have an infinite
+horizon.
+
+5 Horizon pipeline
+==================
+
+The minimum tree samples the watermark keys of the empty active ports and
+reduces them in four register stages (8, 4, 2 and 1 nodes), with one 68-bit
+comparison per stage. The set of sampled ports travels with the tree. The
+result is compared with every head in the compare stage, so a watermark
+sample reaches a release decision five cycles later.
+
+Because a watermark never decreases, an old minimum is a lower bound and is
+safe, provided it covered every port that is now empty. Horizon releases are
+therefore blocked in two cases:
+
+* a port was empty and active in the compare stage but is not in the sampled
+  set used there (it has emptied, or become active, since the sample);
+* a port becomes active in the release cycle itself.
+
+A port that empties, or one that is re-enabled, thus blocks horizon releases
+for five cycles. The tree rests while no head is waiting, and so does the
+time limit while no port is active. Both then hold older values, which only
+delay releases.
+
+6 Late flag and frontier
+========================
+
+The frontier is the largest key released so far, and it is reset to zero.
+Each head's key is compared with the frontier in the compare stage. A
+released message is late when its key is below the frontier, except that an
+injected message is never late. When the released key is not below the
+frontier it becomes the new frontier. The frontier timestamp is sent to every
+port as ``frontier_ts``.
+
+A message that enters its port with ``key_ts > tod - hold_window`` is never
+late, except on a port re-enabled with its watermark raised to the frontier
+timestamp, where a message keyed at exactly that timestamp can be late by
+port rank.
+
+7 Output, sequence numbers and status
+=====================================
+
+The output register loads on a release with the message, the port, the
+injected and firm fields, ``msg.late`` and the sequence number, and stays
+unchanged until ``out.fire``. It is masked while ``rst_n`` is low.
+
+The sequence number counter is loaded from ``cfg.seq_base`` on
+``cfg.seq_base_load`` and steps once per release. Its two 32-bit halves step
+separately, the upper one on the carry of the lower one. The status and
+counter outputs are listed in the following table.
+
+==================  ===========================================================
+Output              Meaning
+==================  ===========================================================
+cfg.next_seq        Sequence number of the next release
+cfg.seq_idle        No port head is waiting and the output register is empty
+stat.released       Strobe per release
+stat.late           Strobe per late release (never for an injected message)
+stat.late_port      Port of the release, valid with stat.late
+stat.stall_journal  Output valid and journal_ready low, per cycle
+stat.stall_router   Output valid and router_ready low, per cycle
+==================  ===========================================================
+
+8 Timing and latency
+====================
+
+Every register stage holds at most one 32-bit comparison or addition. The
+release decision (a 16-input AND per row, the eligibility OR and the output
+handshake) drives the pop of the port FIFO in the same cycle.
+
+The following table gives the latency in cycles, counted from the cycle in
+which the head is first visible (or in which it becomes due by time) to the
+cycle in which it is popped and loaded into the output register. The output
+is visible one cycle later. The figures were measured by the unit testbench.
+
+=================================================  ========  ==========
+Case                                               Bound     Measured
+=================================================  ========  ==========
+Horizon release, no empty active port constrains   1         1
+Horizon release after a port empties or re-enables 5         not measured
+Time release after the head becomes due            3         2
+Release interval with all 16 ports full            2         2
+=================================================  ========  ==========
+
+9 Verification
+==============
+
+A Murphi model of the release pipeline (2 ports, FIFOs of depth 2, two
+messages, timestamps 0 and 1, windows 0 and 1, the four-stage horizon tree)
+explores 875,688 states in about 80 seconds with no error. The checks and
+what the model leaves out are listed beside it. Faults seeded into the model
+gave the counterexamples below, and each is a directed unit test.
+
+=============================================  ===============================
+Fault                                          Unit test
+=============================================  ===============================
+No block for an empty port missing from the    seq_cex_empty_after_reset,
+sampled set (after reset, or after emptying)   seq_cex_emptied
+Release in the cycle after a pop               seq_cex_after_pop
+Sampled set taken from the wrong stage         seq_cex_emptied
+No block in the cycle a port becomes active    seq_cex_reenable
+Late flag not compared with the frontier       seq_late_pair
+=============================================  ===============================
+
+The unit testbench checks every release against a model of the release rule
+(the horizon of every other active port or the time rule at the release
+cycle, the late flag against its own frontier, order within each port,
+sequence numbers and counters) and that no message entering inside the
+window is late.
+
+10 Choices
+==========
+
+The following choices were made where the rules leave room.
+
+* Port heads feed the comparators directly from the port interface, because
+  a local copy would add a cycle and give one release every three cycles.
+* The horizon minimum includes only empty active ports. Its own port set is
+  carried with it, so that a block covers exactly the ports the minimum
+  missed.
+* The frontier is updated without a comparison: a key that is not below the
+  frontier is the new maximum.
+* The stall strobes count cycles in which the output is valid and that ready
+  is low, so a cycle with both low counts in both.
+* Pops and the output are gated by ``rst_n``, because the synchronous reset
+  of the registers takes effect one cycle after ``rst_n`` falls.

@@ -1,0 +1,97 @@
+// ============================================================================
+// hsm_seq_horizon.sv : pipelined minimum of empty ports' watermark keys
+// ============================================================================
+
+module hsm_seq_horizon
+  import hsm_pkg::*;
+#(
+    parameter int KEY_W = TS_W + PORT_W
+) (
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 enable,
+    input  logic [NUM_PORTS-1:0] leaf_valid,
+    input  logic [    KEY_W-1:0] leaf_key  [NUM_PORTS],
+    output logic                 min_valid,
+    output logic [    KEY_W-1:0] min_key,
+    output logic [NUM_PORTS-1:0] min_mask
+);
+
+  localparam int STAGES = $clog2(NUM_PORTS);
+  localparam int HALF = KEY_W - 32;
+
+  function automatic logic key_less(logic [KEY_W-1:0] a, logic [KEY_W-1:0] b);
+    logic high_less;
+    logic high_equal;
+    logic low_less;
+    high_less  = a[KEY_W-1-:32] < b[KEY_W-1-:32];
+    high_equal = a[KEY_W-1-:32] == b[KEY_W-1-:32];
+    low_less   = a[HALF-1:0] < b[HALF-1:0];
+    return high_less || (high_equal && low_less);
+  endfunction
+
+  // ==========================================================================
+  // Tree, one compare level per register stage
+  // ==========================================================================
+
+  // Heap order: node 1 is the root, node n has children 2n and 2n+1, and
+  // children from NUM_PORTS upwards are the leaves.
+  logic [NUM_PORTS-1:1] node_valid;
+  logic [    KEY_W-1:0] node_key   [1:NUM_PORTS-1];
+  logic [NUM_PORTS-1:0] stage_mask [     1:STAGES];
+
+  for (genvar n = 1; n < NUM_PORTS; n++) begin : g_node
+
+    logic             left_valid;
+    logic             right_valid;
+    logic [KEY_W-1:0] left_key;
+    logic [KEY_W-1:0] right_key;
+    logic             take_right;
+
+    if (2 * n >= NUM_PORTS) begin : g_leaves
+      assign left_valid  = leaf_valid[2*n-NUM_PORTS];
+      assign right_valid = leaf_valid[2*n+1-NUM_PORTS];
+      assign left_key    = leaf_key[2*n-NUM_PORTS];
+      assign right_key   = leaf_key[2*n+1-NUM_PORTS];
+    end else begin : g_nodes
+      assign left_valid  = node_valid[2*n];
+      assign right_valid = node_valid[2*n+1];
+      assign left_key    = node_key[2*n];
+      assign right_key   = node_key[2*n+1];
+    end
+
+    assign take_right = right_valid && (!left_valid || key_less(right_key, left_key));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        node_valid[n] <= 1'b0;
+      end else if (enable) begin
+        node_valid[n] <= left_valid || right_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (enable && (left_valid || right_valid)) begin
+        node_key[n] <= take_right ? right_key : left_key;
+      end
+    end
+
+  end
+
+  // Sampled set of leaves, carried beside the tree
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_mask <= '{default: '0};
+    end else if (enable) begin
+      stage_mask[1] <= leaf_valid;
+      for (int s = 2; s <= STAGES; s++) begin
+        stage_mask[s] <= stage_mask[s-1];
+      end
+    end
+  end
+
+  assign min_valid = node_valid[1];
+  assign min_key   = node_key[1];
+  assign min_mask  = stage_mask[STAGES];
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/sequencer/hsm_seq_horizon.sv
+rtl/sequencer/hsm_sequencer.sv

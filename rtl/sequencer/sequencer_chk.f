@@ -1,0 +1,2 @@
+rtl/sequencer/hsm_sequencer_chk.sv
+rtl/sequencer/hsm_sequencer_bind.sv
