@@ -5,15 +5,20 @@
 MODELS       := order release
 MODEL_BUILD  := $(BUILD)/model
 
+# The release model checks progress with its own invariant, because its
+# drained end state repeats and would read as a stuck state
+MODEL_FLAGS_order   := --deadlock-detection stuck
+MODEL_FLAGS_release := --deadlock-detection off
+
 .PHONY: model $(addprefix model-,$(MODELS))
 
 model: $(addprefix model-,$(MODELS))
 
-# Every model runs with stuck-state deadlock detection; a missing rumur fails
+# A missing rumur fails the target
 $(addprefix model-,$(MODELS)): model-%: model/%.m
 	@command -v rumur > /dev/null || { echo "rumur is not on PATH (Debian package rumur)"; exit 1; }
 	mkdir -p $(MODEL_BUILD)
-	rumur --deadlock-detection stuck $< -o $(MODEL_BUILD)/$*.c
+	rumur $(MODEL_FLAGS_$*) $< -o $(MODEL_BUILD)/$*.c
 	cc -O2 -mcx16 -o $(MODEL_BUILD)/$* $(MODEL_BUILD)/$*.c -lpthread
 	$(MODEL_BUILD)/$* | tee $(MODEL_BUILD)/$*.log
 	grep -q "No error found" $(MODEL_BUILD)/$*.log
