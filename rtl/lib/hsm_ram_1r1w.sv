@@ -94,7 +94,7 @@ module hsm_ram_1r1w #(
 
     if (PAD_W > WIDTH) begin : g_pad_unused
       logic [ROWS-1:0] unused_pad;
-      for (genvar r = 0; r < ROWS; r++) begin : g_rows
+      for (genvar r = 0; r < ROWS; r++) begin : g_pad_rows
         assign unused_pad[r] = ^row_data[r][PAD_W-1:WIDTH];
       end
     end

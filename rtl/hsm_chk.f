@@ -1,0 +1,9 @@
+// Bound checkers, simulation and lint only
+-f rtl/hsm_lib_chk.f
+-f rtl/ingress/ingress_chk.f
+-f rtl/sequencer/sequencer_chk.f
+-f rtl/journal/journal_chk.f
+-f rtl/router/router_chk.f
+-f rtl/lane/lane_chk.f
+-f rtl/merger/merger_chk.f
+-f rtl/csr/csr_chk.f
