@@ -47,9 +47,12 @@ to ``frontier_ts`` no later than the cycle in which ``active`` rises.
 
 The key of a head on port p is ``{key_ts, (p - key_ts[3:0]) mod 16}``, 68
 bits, and the smaller key goes first. Two ports never have equal keys, so
-ties at the same nanosecond rotate by port. A comparator computes the upper
-32-bit comparison and the lower 36-bit comparison in parallel and combines
-them, so keys are exact over the full 64-bit range and no comparison wraps.
+ties at the same nanosecond rotate by port. A comparator compares the eight
+timestamp bytes in parallel and merges their results in a three-level tree,
+and the ranks are compared beside it. Keys are therefore exact over the full
+64-bit range and no comparison wraps. Two heads with equal timestamps share
+their low four bits, so in the matrix the rank order of each port pair is a
+fixed function of those bits and needs no subtraction.
 
 The matrix keeps one bit for each of the 120 port pairs. Each bit, and the
 per-head flags below, is computed from the port interface in every cycle
@@ -144,9 +147,36 @@ stat.stall_router   Output valid and router_ready low, per cycle
 8 Timing and latency
 ====================
 
-Every register stage holds at most one 32-bit comparison or addition. The
-release decision (a 16-input AND per row, the eligibility OR and the output
-handshake) drives the pop of the port FIFO in the same cycle.
+Every register stage holds at most one key comparison, built from parallel
+byte compares, or one 32-bit addition. The pop of the port FIFO is decided
+in the release cycle, because the FIFO shows its next head only in the
+cycle after a pop and a registered pop would give one release every three
+cycles. The decision is kept short instead. Each row forms its own pop from registered matrix bits (a 16-input
+AND with its time and horizon flags), and the empty-port block is registered
+one cycle ahead. Only two terms arrive late: the rising ``active`` of a port
+and the output handshake (``out.fire``). They enter at the last gates of
+every row.
+
+The window subtraction ``tod - hold_window`` selects between the upper bits
+and their decrement on the borrow of the low 13 bits, so both run in
+parallel.
+
+Synthesis of the unit alone at 600 MHz in the ASAP7 slow corner (RVT cells,
+ideal clock, 30 percent of the period for each input and output) gives the
+worst setup slack in the following table.
+
+=================================================  ==========
+Path                                               Slack (ps)
+=================================================  ==========
+Sequence number increment, low half                +75
+Port ``active`` to the frontier register           +92
+Port ``head_valid`` to the horizon tree            +98
+``hold_window`` to the time limit                  +111
+Port ``head`` to the matrix registers              +171
+Matrix registers to ``pop``                        +639
+Port ``active`` to ``pop``                         +364
+``journal_ready`` or ``router_ready`` to ``pop``   +438
+=================================================  ==========
 
 The following table gives the latency in cycles, counted from the cycle in
 which the head is first visible (or in which it becomes due by time) to the

@@ -18,16 +18,29 @@ module hsm_seq_horizon
 );
 
   localparam int STAGES = $clog2(NUM_PORTS);
-  localparam int HALF = KEY_W - 32;
+  localparam int RANK_W = KEY_W - TS_W;
+
+  // Timestamp order as {less, equal}, from byte compares merged in a tree
+  function automatic logic [1:0] ts_order(logic [TS_W-1:0] a, logic [TS_W-1:0] b);
+    logic [TS_W/8-1:0] less;
+    logic [TS_W/8-1:0] equal;
+    for (int i = 0; i < TS_W / 8; i++) begin
+      less[i]  = a[8*i+:8] < b[8*i+:8];
+      equal[i] = a[8*i+:8] == b[8*i+:8];
+    end
+    for (int width = 1; width < TS_W / 8; width *= 2) begin
+      for (int i = 0; i < TS_W / 8; i += 2 * width) begin
+        less[i]  = less[i+width] || (equal[i+width] && less[i]);
+        equal[i] = equal[i+width] && equal[i];
+      end
+    end
+    return {less[0], equal[0]};
+  endfunction
 
   function automatic logic key_less(logic [KEY_W-1:0] a, logic [KEY_W-1:0] b);
-    logic high_less;
-    logic high_equal;
-    logic low_less;
-    high_less  = a[KEY_W-1-:32] < b[KEY_W-1-:32];
-    high_equal = a[KEY_W-1-:32] == b[KEY_W-1-:32];
-    low_less   = a[HALF-1:0] < b[HALF-1:0];
-    return high_less || (high_equal && low_less);
+    logic [1:0] order;
+    order = ts_order(a[KEY_W-1:RANK_W], b[KEY_W-1:RANK_W]);
+    return order[1] || (order[0] && a[RANK_W-1:0] < b[RANK_W-1:0]);
   endfunction
 
   // ==========================================================================

@@ -22,24 +22,28 @@ module hsm_sequencer
     logic [PORT_W-1:0] rank;
   } seq_key_t;
 
-  function automatic logic key_less(seq_key_t a, seq_key_t b);
-    logic high_less;
-    logic high_equal;
-    logic low_less;
-    high_less  = a.ts[TS_W-1:HALF] < b.ts[TS_W-1:HALF];
-    high_equal = a.ts[TS_W-1:HALF] == b.ts[TS_W-1:HALF];
-    low_less   = {a.ts[HALF-1:0], a.rank} < {b.ts[HALF-1:0], b.rank};
-    return high_less || (high_equal && low_less);
+  // Timestamp order as {less, equal}, from byte compares merged in a tree
+  // to keep the 64-bit compare shallow
+  function automatic logic [1:0] ts_order(logic [TS_W-1:0] a, logic [TS_W-1:0] b);
+    logic [TS_W/8-1:0] less;
+    logic [TS_W/8-1:0] equal;
+    for (int i = 0; i < TS_W / 8; i++) begin
+      less[i]  = a[8*i+:8] < b[8*i+:8];
+      equal[i] = a[8*i+:8] == b[8*i+:8];
+    end
+    for (int width = 1; width < TS_W / 8; width *= 2) begin
+      for (int i = 0; i < TS_W / 8; i += 2 * width) begin
+        less[i]  = less[i+width] || (equal[i+width] && less[i]);
+        equal[i] = equal[i+width] && equal[i];
+      end
+    end
+    return {less[0], equal[0]};
   endfunction
 
-  function automatic logic ts_not_above(logic [TS_W-1:0] a, logic [TS_W-1:0] b);
-    logic high_less;
-    logic high_equal;
-    logic low_not_above;
-    high_less     = a[TS_W-1:HALF] < b[TS_W-1:HALF];
-    high_equal    = a[TS_W-1:HALF] == b[TS_W-1:HALF];
-    low_not_above = a[HALF-1:0] <= b[HALF-1:0];
-    return high_less || (high_equal && low_not_above);
+  function automatic logic key_less(seq_key_t a, seq_key_t b);
+    logic [1:0] order;
+    order = ts_order(a.ts, b.ts);
+    return order[1] || (order[0] && a.rank < b.rank);
   endfunction
 
   // ==========================================================================
@@ -70,14 +74,25 @@ module hsm_sequencer
   // Time limit, tod - hold_window over two stages
   // ==========================================================================
 
-  logic [HALF-1:0] tod_high_q;
-  logic [HALF-1:0] limit_low_q;
-  logic            limit_borrow_q;
-  logic [TS_W-1:0] limit_q;
-  logic            limit_valid_q;
-  logic [  HALF:0] low_difference;
+  logic [       HALF-1:0] tod_high_q;
+  logic [       HALF-1:0] limit_low_q;
+  logic                   limit_borrow_q;
+  logic [       TS_W-1:0] limit_q;
+  logic                   limit_valid_q;
+  logic [         HALF:0] low_difference;
 
-  assign low_difference = {1'b0, tod[HALF-1:0]} - {{(HALF + 1 - HOLD_W) {1'b0}}, cfg.hold_window};
+  // Carry select on the window borrow, so the 13-bit subtract and the
+  // decrement of the bits above it run side by side
+  logic [       HOLD_W:0] window_difference;
+  logic [HALF-HOLD_W-1:0] upper;
+  logic [HALF-HOLD_W-1:0] upper_less;
+
+  assign window_difference             = {1'b0, tod[HOLD_W-1:0]} - {1'b0, cfg.hold_window};
+  assign upper                         = tod[HALF-1:HOLD_W];
+  assign upper_less                    = upper - 1'b1;
+  assign low_difference[HOLD_W-1:0]    = window_difference[HOLD_W-1:0];
+  assign low_difference[HALF-1:HOLD_W] = window_difference[HOLD_W] ? upper_less : upper;
+  assign low_difference[HALF]          = window_difference[HOLD_W] && (upper == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -133,19 +148,30 @@ module hsm_sequencer
   // Compare stage
   // ==========================================================================
 
-  logic [NUM_PORTS-1:0] less_q    [NUM_PORTS];
+  logic [NUM_PORTS-1:0] less_q       [NUM_PORTS];
   logic [NUM_PORTS-1:0] time_q;
   logic [NUM_PORTS-1:0] below_q;
   logic [NUM_PORTS-1:0] horizon_q;
   logic [NUM_PORTS-1:0] mask_q;
   logic [NUM_PORTS-1:0] active_q;
   logic                 popped_q;
+  logic                 missing_q;
+  logic [NUM_PORTS-1:0] head_next;
+  logic [NUM_PORTS-1:0] mask_next;
+  logic                 missing_next;
 
+  assign head_next    = horizon_enable ? head_valid : head_q;
+  assign mask_next    = horizon_enable ? horizon_mask : mask_q;
+  assign missing_next = |(active & ~head_next & ~mask_next);
+
+  // missing_q is the empty-port block of the release cycle, taken here from
+  // the inputs of the flops it depends on to keep it off the pop path
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_q   <= '0;
-      mask_q   <= '0;
-      active_q <= '0;
+      head_q    <= '0;
+      mask_q    <= '0;
+      active_q  <= '0;
+      missing_q <= 1'b0;
     end else begin
       if (horizon_enable) begin
         head_q <= head_valid;
@@ -154,6 +180,9 @@ module hsm_sequencer
       if (active != active_q) begin
         active_q <= active;
       end
+      if (missing_next != missing_q) begin
+        missing_q <= missing_next;
+      end
     end
   end
 
@@ -161,7 +190,7 @@ module hsm_sequencer
 
     always_ff @(posedge clk) begin
       if (head_valid[p]) begin
-        time_q[p]    <= limit_valid_q && ts_not_above(head[p].key_ts, limit_q);
+        time_q[p]    <= limit_valid_q && |ts_order(head[p].key_ts, limit_q);
         below_q[p]   <= key_less(head_key[p], frontier);
         horizon_q[p] <= !horizon_valid || key_less(head_key[p], horizon_key);
       end
@@ -170,9 +199,19 @@ module hsm_sequencer
     // Only the upper triangle is kept
     for (genvar q = 0; q < NUM_PORTS; q++) begin : g_column
       if (q > p) begin : g_less
+        logic [       1:0] order;
+        logic [PORT_W-1:0] low;
+        logic              pair_less;
+
+        // Equal timestamps share their low bits, so the rank order is a
+        // fixed function of them for each pair
+        assign order     = ts_order(head[p].key_ts, head[q].key_ts);
+        assign low       = head[p].key_ts[PORT_W-1:0];
+        assign pair_less = order[1] || (order[0] && (PORT_W'(p) - low) < (PORT_W'(q) - low));
+
         always_ff @(posedge clk) begin
           if (head_valid[p] && head_valid[q]) begin
-            less_q[p][q] <= key_less(head_key[p], head_key[q]);
+            less_q[p][q] <= pair_less;
           end
         end
       end else begin : g_none
@@ -187,8 +226,8 @@ module hsm_sequencer
   // ==========================================================================
 
   logic        [NUM_PORTS-1:0] win;
-  logic                        block;
-  logic                        eligible;
+  logic                        horizon_open;
+  logic                        go;
   logic                        release_now;
   logic                        out_free;
   logic        [   PORT_W-1:0] winner;
@@ -211,12 +250,13 @@ module hsm_sequencer
   end
 
   // Horizon releases wait while an empty port is missing from the sampled
-  // minimum, and in the cycle a port becomes active.
-  assign block       = |(active_q & ~head_q & ~mask_q) || |(active & ~active_q);
-  assign eligible    = |(win & (time_q | (horizon_q &{NUM_PORTS{!block}})));
-  assign out_free    = !out.valid || out.fire;
-  assign release_now = rst_n && cfg.run && out_free && !popped_q && eligible;
-  assign pop         = win & {NUM_PORTS{release_now}};
+  // minimum, and in the cycle a port becomes active. Each row drives its own
+  // pop, and the late inputs (active, ready) enter only at the last gates.
+  assign horizon_open = !missing_q && !(|(active & ~active_q));
+  assign out_free     = !out.valid || out.fire;
+  assign go           = rst_n && cfg.run && out_free && !popped_q;
+  assign pop          = win & (time_q | (horizon_q & {NUM_PORTS{horizon_open}})) & {NUM_PORTS{go}};
+  assign release_now  = |pop;
 
   always_comb begin
     winner     = '0;
