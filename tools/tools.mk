@@ -1,0 +1,58 @@
+# ============================================================================
+# tools.mk : commands and options of the simulation and implementation tools
+# ============================================================================
+
+TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+# ----------------------------------------------------------------------------
+# Required commands
+# ----------------------------------------------------------------------------
+TOOL_COMMANDS := poppy gatesyn
+TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr --version; eqcheck --version
+
+# ----------------------------------------------------------------------------
+# Simulation
+# ----------------------------------------------------------------------------
+# The runner fills in {list} {top} {seed} {plusargs}. Assertions are on by
+# default, and $error, $fatal or a failed assertion gives exit code 1.
+SIM_RUN          := poppy sim -f {list} --top {top} --seed {seed} {plusargs}
+SIM_BUILD        := poppy sim --lint-only -f {list} --top {top}
+
+# Runtime reports start with ERROR: or FATAL:, other errors read [file:line:] error:
+SIM_FAIL_PATTERN := ^(ERROR|FATAL):|^[^ ]+:([0-9]+:)? error:|assertion failed
+export SIM_RUN SIM_BUILD SIM_FAIL_PATTERN
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+# $(call ELAB_CMD,top,file list,macro models,macro modules)
+ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches \
+  $(addprefix --ours ,$(3)) $(addprefix --blackbox ,$(4)) -f $(2)
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+# Standard cells at the slow corner (RVT), macro libraries last because the
+# first library sets the time unit.
+ASAP7_DIR       := $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR   := $(ASAP7_DIR)/lib/NLDM
+ASAP7_SLOW_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+ASAP7_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# $(call SYNTH_CMD,top,file list,parameters,macros,sdc,output folder)
+SYNTH_CMD = SYNTH_TOP='$(1)' SYNTH_FILE_LIST='$(2)' SYNTH_PARAMS='$(3)' \
+  SYNTH_LIBS='$(ASAP7_SLOW_LIBS) $(foreach m,$(4),$(ASAP7_LIB_DIR)/$(m).lib)' \
+  SYNTH_DONT_USE='$(ASAP7_DONT_USE)' SYNTH_SDC='$(5)' SYNTH_OUT='$(6)' \
+  SYNTH_THREADS='$(shell nproc)' \
+  gatesyn $(TOOLS_DIR)/synth.tcl > $(6)/synth.log 2>&1 || { tail -n 40 $(6)/synth.log; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Place and route
+# ----------------------------------------------------------------------------
+# $(call PNR_CMD,design config,work folder)
+PNR_CMD = $(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+  WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(shell command -v laypnr || echo laypnr-not-on-path) \
+  FLOW_HOME=$(FLOW_HOME)
