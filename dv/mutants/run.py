@@ -1,0 +1,158 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : apply each mutant to a copy of the tree and run its test
+# ============================================================================
+"""Run every row of mutants.tsv against the test that must catch it.
+
+Each mutant is applied to a copy of rtl/ and dv/ in build/mutants/<id>/.
+A mutant is killed when its test fails by its own check or watchdog. A
+build error, a wall-clock time-out or a line that is gone is no kill and
+fails the run, as does a survivor that waived.txt does not list.
+"""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import shutil
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_tests  # noqa: E402
+from draw import read_table  # noqa: E402
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
+MAX_WAIVED = 2
+COPIED = ("rtl", "dv")
+
+VERDICT = {"fail": "killed", "pass": "survived", "build": "not built",
+           "timeout": "timeout"}
+
+
+def read_waivers():
+    waivers = {}
+    if WAIVED.exists():
+        for raw in WAIVED.read_text().splitlines():
+            if raw.strip() and not raw.lstrip().startswith("#"):
+                mutant, _, reason = raw.partition("\t")
+                if not reason.strip():
+                    sys.exit(f"{WAIVED}: {mutant} has no reason")
+                waivers[mutant.strip()] = reason.strip()
+    if len(waivers) > MAX_WAIVED:
+        sys.exit(f"{WAIVED}: {len(waivers)} waivers, at most {MAX_WAIVED} allowed")
+    return waivers
+
+
+def make_copy(row):
+    copy = ROOT / "build" / "mutants" / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for entry in ROOT.iterdir():
+        if entry.name in COPIED:
+            shutil.copytree(entry, copy / entry.name, symlinks=True)
+        elif entry.name not in ("build", ".git"):
+            (copy / entry.name).symlink_to(entry.resolve())
+    return copy
+
+
+def apply(row, copy):
+    """Apply the fault; return a note, or None if its line is gone."""
+    path = copy / row["file"]
+    if not path.exists():
+        return None
+    lines = path.read_text().split("\n")
+    index = row["line"] - 1
+    note = ""
+    if index >= len(lines) or lines[index] != row["old"]:
+        matches = [i for i, text in enumerate(lines) if text == row["old"]]
+        if len(matches) != 1:
+            return None
+        index = matches[0]
+        note = f"line moved to {index + 1}"
+    lines[index] = row["new"]
+    path.write_text("\n".join(lines))
+    return note
+
+
+def run_mutant(row, tests, settings):
+    test = tests.get(row["test"])
+    if test is None:
+        return "no test", f"test {row['test']} is not registered"
+    copy = make_copy(row)
+    note = apply(row, copy)
+    if note is None:
+        return "line gone", f"{row['file']}:{row['line']}"
+    status, detail, seconds = run_tests.run_test(test, copy, settings, build_check=True)
+    return VERDICT[status], " ".join(x for x in (note, detail) if x)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--filter", help="glob on mutant ids or units")
+    args = parser.parse_args()
+
+    rows = read_table()
+    if args.filter:
+        rows = [r for r in rows if fnmatch.fnmatchcase(r["id"], args.filter)
+                or fnmatch.fnmatchcase(r["unit"], args.filter)]
+    if not rows:
+        print("mutants: no rows to run")
+        return 0
+    waivers = read_waivers()
+    settings = run_tests.simulator_settings()
+    tests, errors = run_tests.parse_lists(ROOT)
+    for error in errors:
+        print(f"ERROR {error}")
+
+    # A mutant only counts as killed if its test passes on the clean tree
+    baseline = {}
+    names = sorted({r["test"] for r in rows if r["test"] in tests})
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        for name, result in zip(names, pool.map(
+                lambda n: run_tests.run_test(tests[n], ROOT, settings), names)):
+            baseline[name] = result[0]
+            if result[0] != "pass":
+                print(f"baseline {name}: {result[0]} {result[1]}")
+
+    results = {}
+    runnable = [r for r in rows if baseline.get(r["test"]) == "pass"]
+    for row in rows:
+        if row["test"] in baseline and row not in runnable:
+            results[row["id"]] = ("untested", f"{row['test']} fails unmutated")
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_mutant, r, tests, settings): r for r in runnable}
+        for future in concurrent.futures.as_completed(futures):
+            results[futures[future]["id"]] = future.result()
+    for row in rows:
+        results.setdefault(row["id"], ("no test", f"test {row['test']} is not registered"))
+
+    counts = {}
+    bad = 0
+    for row in rows:
+        verdict, detail = results[row["id"]]
+        if verdict == "survived" and row["id"] in waivers:
+            verdict, detail = "waived", waivers[row["id"]]
+        counts[verdict] = counts.get(verdict, 0) + 1
+        if verdict not in ("killed", "waived"):
+            bad += 1
+        where = f"{row['file']}:{row['line']}"
+        print(f"{row['id']:6} {verdict:10} {row['unit']:10} {where:40} {detail}")
+        if verdict in ("survived", "waived"):
+            print(f"       - {row['old'].strip()}\n       + {row['new'].strip()}")
+    order = ["killed", "waived", "survived", "not built", "timeout",
+             "line gone", "untested", "no test"]
+    summary = ", ".join(f"{counts.get(k, 0)} {k}" for k in order if counts.get(k) or k == "killed")
+    print(f"mutants: {len(rows)} run, {summary}")
+    if bad:
+        print("A row that does not build or whose line is gone leaves the table; "
+              "a survivor needs a new test, a proof of equivalence or a waiver.")
+    return 1 if bad or errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

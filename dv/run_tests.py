@@ -1,0 +1,236 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py : parallel regression runner for every tests.list
+# ============================================================================
+"""Run the simulation tests registered in dv/**/tests.list.
+
+A tests.list line holds, separated by blanks: test name, file list (relative
+to the repository root), top module, seed, then any number of plusargs
+(+NAME or +NAME=VALUE) and an optional wall-clock limit in seconds written as
+timeout=N.  Lines starting with # are comments.
+
+A test passes when the simulator exits 0, its log holds the line TEST PASSED
+and no line matches the failure pattern.  The simulator command comes from
+the environment (see tools/tools.mk), so this script names no tool.
+"""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+PASS_LINE = "TEST PASSED"
+DEFAULT_TIMEOUT = 300
+
+# Any line naming an error fails the test, whatever printed it. The
+# simulator's own report forms come from SIM_FAIL_PATTERN.
+GENERIC_FAIL = r"TEST FAILED|\bError\b|\bFATAL\b"
+
+
+class Test:
+    def __init__(self, name, file_list, top, seed, plusargs, timeout, origin):
+        self.name = name
+        self.file_list = file_list
+        self.top = top
+        self.seed = seed
+        self.plusargs = plusargs
+        self.timeout = timeout
+        self.origin = origin
+
+
+def parse_lists(root):
+    tests = {}
+    errors = []
+    for path in sorted((root / "dv").rglob("tests.list")):
+        for number, raw in enumerate(path.read_text().splitlines(), 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            where = f"{path.relative_to(root)}:{number}"
+            words = line.split()
+            if len(words) < 4 or not words[3].isdigit():
+                errors.append(f"{where}: expected name, file list, top, seed")
+                continue
+            plusargs = []
+            timeout = DEFAULT_TIMEOUT
+            for word in words[4:]:
+                if word.startswith("+"):
+                    plusargs.append(word)
+                elif re.fullmatch(r"timeout=\d+", word):
+                    timeout = int(word.split("=")[1])
+                else:
+                    errors.append(f"{where}: unexpected word '{word}'")
+            name = words[0]
+            if name in tests:
+                errors.append(f"{where}: test {name} also in {tests[name].origin}")
+                continue
+            tests[name] = Test(name, words[1], words[2], int(words[3]),
+                               plusargs, timeout, where)
+    return tests, errors
+
+
+def parse_known_issues(root):
+    known = {}
+    path = root / "dv" / "known_issues.txt"
+    if path.exists():
+        for raw in path.read_text().splitlines():
+            if not raw.strip() or raw.lstrip().startswith("#"):
+                continue
+            name, _, reason = raw.partition("\t")
+            known[name.strip()] = reason.strip()
+    return known
+
+
+def expand(template, test):
+    return template.format(list=test.file_list, top=test.top,
+                           seed=test.seed, plusargs=" ".join(test.plusargs))
+
+
+def prepare_workdir(root, workdir):
+    # Links to the tree let file lists relative to the root work from here
+    if workdir.exists():
+        shutil.rmtree(workdir)
+    workdir.mkdir(parents=True)
+    for entry in root.iterdir():
+        if entry.name not in ("build", ".git"):
+            (workdir / entry.name).symlink_to(entry.resolve())
+
+
+def run_command(command, workdir, log, timeout):
+    started = time.monotonic()
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, shell=True, cwd=workdir,
+                                   stdout=out, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    return code, time.monotonic() - started
+
+
+def judge_log(log, fail_pattern):
+    passed_line = False
+    for line in Path(log).read_text(errors="replace").splitlines():
+        if fail_pattern.search(line):
+            return False, line.strip()[:160]
+        if line.strip() == PASS_LINE:
+            passed_line = True
+    if not passed_line:
+        return False, f"no '{PASS_LINE}' line"
+    return True, ""
+
+
+def run_test(test, root, settings, build_check=False):
+    """Return (status, detail, seconds); status is pass, fail, timeout or build."""
+    workdir = root / "build" / "test" / test.name
+    prepare_workdir(root, workdir)
+    seconds = 0.0
+    if build_check:
+        code, seconds = run_command(expand(settings["build"], test), workdir,
+                                    workdir / "build.log", test.timeout)
+        if code != 0:
+            return "build", "does not build (build.log)", seconds
+    code, elapsed = run_command(expand(settings["run"], test), workdir,
+                                workdir / "sim.log", test.timeout)
+    seconds += elapsed
+    if code is None:
+        return "timeout", f"over {test.timeout} s", seconds
+    ok, detail = judge_log(workdir / "sim.log", settings["fail"])
+    if code != 0:
+        return "fail", f"exit code {code}" + (f": {detail}" if detail else ""), seconds
+    if not ok:
+        return "fail", detail, seconds
+    return "pass", "", seconds
+
+
+def simulator_settings():
+    missing = [name for name in ("SIM_RUN", "SIM_BUILD", "SIM_FAIL_PATTERN")
+               if not os.environ.get(name)]
+    if missing:
+        sys.exit(f"run_tests: {', '.join(missing)} not set; run through make")
+    pattern = f"{GENERIC_FAIL}|{os.environ['SIM_FAIL_PATTERN']}"
+    return {"run": os.environ["SIM_RUN"], "build": os.environ["SIM_BUILD"],
+            "fail": re.compile(pattern)}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--root", default=Path(__file__).resolve().parent.parent,
+                        type=Path, help="repository root")
+    parser.add_argument("--filter", help="glob on test names, comma separated")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--list", action="store_true", help="list tests only")
+    args = parser.parse_args()
+
+    root = args.root.resolve()
+    tests, errors = parse_lists(root)
+    for error in errors:
+        print(f"ERROR {error}")
+    selected = list(tests.values())
+    if args.filter:
+        patterns = args.filter.split(",")
+        selected = [t for t in selected
+                    if any(fnmatch.fnmatchcase(t.name, p) for p in patterns)]
+        if not selected:
+            print(f"no test matches '{args.filter}'")
+            print("0 passed, 1 failed")
+            return 1
+    if args.list:
+        for test in selected:
+            print(f"{test.name:32} {test.origin}")
+        return 0
+    if not selected:
+        print("no tests registered")
+
+    settings = simulator_settings()
+    known = parse_known_issues(root)
+    for name in sorted(set(known) - set(tests)):
+        print(f"known issue names no test: {name}")
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_test, t, root, settings): t for t in selected}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            status, detail, seconds = future.result()
+            results[test.name] = status
+            if status != "pass" and test.name in known:
+                word = "KNOWN"
+            else:
+                word = status.upper()
+            note = f"  {detail}" if detail else ""
+            print(f"{word:8} {test.name:32} {seconds:7.1f} s{note}", flush=True)
+
+    passed = [n for n, s in results.items() if s == "pass"]
+    known_failed = [n for n, s in results.items() if s != "pass" and n in known]
+    known_passed = [n for n in passed if n in known]
+    failed = [n for n, s in results.items() if s != "pass" and n not in known]
+    print()
+    for name in known_failed:
+        print(f"known issue, still failing: {name} ({known[name]})")
+    for name in known_passed:
+        print(f"known issue, now passing: {name}")
+    for name in sorted(failed):
+        print(f"failed: {name} (build/test/{name}/sim.log)")
+    print(f"known issues: {len(known_failed)} failed, {len(known_passed)} passed")
+    failed_count = len(failed) + len(errors)
+    summary = f"{len(passed)} passed, {failed_count} failed"
+    print(summary)
+    summary_file = root / "build" / "test" / "summary.txt"
+    summary_file.parent.mkdir(parents=True, exist_ok=True)
+    summary_file.write_text(summary + "\n")
+    return 1 if failed_count else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

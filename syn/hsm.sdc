@@ -1,0 +1,37 @@
+# ============================================================================
+# hsm.sdc : 600 MHz clock and port delays of hsm_top
+# ============================================================================
+# Times in ps, the unit of the ASAP7 libraries.
+
+current_design hsm_top
+
+# Clock
+set clk_period 1667
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Port budgets
+# Inputs come from and outputs go to registers of the neighbouring block,
+# which gets 0.3 of the cycle on its side of each port. That block launches
+# from the same clock tree, so its data arrives no earlier than the tree's
+# insertion delay (0.3 to 0.5 ns in the one-lane layout) plus a clock-to-q.
+# A smaller input minimum would make layout buffer every input for hold.
+set input_max  [expr {$clk_period * 0.30}]
+set input_min  [expr {$clk_period * 0.25}]
+set output_max [expr {$clk_period * 0.30}]
+set output_min [expr {$clk_period * 0.05}]
+
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+
+set_input_delay -max $input_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk $data_outputs
+set_output_delay -min $output_min -clock clk $data_outputs
+
+# Reset before layout
+# rst_n reaches every control flop and stays unbuffered until placement,
+# so synthesis would see one huge net and relax the whole clock. Synthesis
+# sets prelayout and leaves rst_n untimed, layout times it as an input.
+if {[info exists prelayout]} {
+  set_false_path -from [get_ports rst_n]
+}
