@@ -1,0 +1,731 @@
+// ============================================================================
+// hsm_tb_book_model.svh : router, lanes and output merger reference model
+// ============================================================================
+
+class hsm_tb_order;
+  int lane;
+  int slot;
+  int gen;
+  bit transient;
+  logic [25:0] id;
+  int instrument;
+  bit side;
+  int level;
+  int session;
+  int firm;
+  int original;
+  int open;
+  int shown;
+  int display;
+  int filled;
+  int cancelled;
+  bit resting;
+  longint arrival;
+endclass
+
+class hsm_tb_lane_state;
+  hsm_tb_order slots[int];
+  int generation[int];
+  int never_used;
+  int free_queue[$];
+  int transient_count;
+endclass
+
+class hsm_tb_book_model;
+  hsm_tb_config config_;
+  hsm_tb_lane_state lanes[MAX_LANES];
+  hsm_tb_order book[int][$];
+  hsm_tb_order orders[$];
+  int phase[INSTRUMENTS];
+  int reference[INSTRUMENTS];
+  report_t reports[$];
+  md_t updates[$];
+  longint report_seq;
+  longint md_seq;
+  longint arrival_count;
+
+  // Context of the message in work
+  logic [63:0] seq;
+  bit late;
+  hsm_tb_order touched[$];
+  int touched_instruments[$];
+  bit check_invariants = 1;
+  int errors;
+
+  // Coverage hooks
+  int last_fills;
+  int last_levels_swept;
+  int reject_count[32];
+  int cancel_count[8];
+  int fill_count;
+
+  function new(hsm_tb_config config_);
+    this.config_ = config_;
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (lanes[l]) begin
+      lanes[l] = new();
+    end
+    book.delete();
+    orders.delete();
+    reports.delete();
+    updates.delete();
+    report_seq = 0;
+    md_seq = 0;
+    for (int i = 0; i < INSTRUMENTS; i++) begin
+      phase[i] = config_.instr_phase[i];
+      reference[i] = config_.instr_ref[i];
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Output beats
+  // --------------------------------------------------------------------------
+  function report_t new_report(int kind);
+    report_t report = '0;
+    report.kind        = 4'(kind);
+    report.global_seq  = seq;
+    report.late        = late;
+    return report;
+  endfunction
+
+  function void emit_report(report_t report);
+    report.channel_seq = 64'(report_seq++);
+    reports.push_back(report);
+    if (report.kind == RPT_REJECT) reject_count[report.reason]++;
+    if (report.kind == RPT_CANCELLED) cancel_count[report.reason]++;
+  endfunction
+
+  function void emit_md(int kind, int instrument, bit side, int price, int quantity, int new_phase = 0);
+    md_t update = '0;
+    update.kind        = 4'(kind);
+    update.global_seq  = seq;
+    update.late        = late;
+    update.instrument  = 10'(instrument);
+    update.side        = side;
+    update.price       = 32'(price);
+    update.quantity    = 32'(quantity);
+    update.phase       = 2'(new_phase);
+    update.channel_seq = 64'(md_seq++);
+    updates.push_back(update);
+  endfunction
+
+  function void reject(msg_t msg, int reason);
+    report_t report = new_report(RPT_REJECT);
+    report.reason     = 5'(reason);
+    report.side       = msg.side;
+    report.session    = msg.session;
+    report.instrument = msg.instrument;
+    report.order_id   = msg.order_id[25:0];
+    report.quantity   = msg.quantity;
+    report.tail       = msg.client_id;
+    emit_report(report);
+  endfunction
+
+  function void report_order(int kind, hsm_tb_order order, int quantity, int reason, logic [47:0] client_id);
+    report_t report = new_report(kind);
+    report.reason     = 5'(reason);
+    report.side       = order.side;
+    report.session    = 12'(order.session);
+    report.instrument = 10'(order.instrument);
+    report.order_id   = order.id;
+    report.quantity   = 16'(quantity);
+    report.tail       = client_id;
+    emit_report(report);
+  endfunction
+
+  function void report_fill(hsm_tb_order order, bit aggressor, int quantity, int price);
+    report_t report = new_report(RPT_FILL);
+    report.aggressor  = aggressor;
+    report.side       = order.side;
+    report.session    = 12'(order.session);
+    report.instrument = 10'(order.instrument);
+    report.order_id   = order.id;
+    report.quantity   = 16'(quantity);
+    report.tail       = {16'(order.open), 32'(price)};
+    emit_report(report);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Book helpers
+  // --------------------------------------------------------------------------
+  function int book_key(int instrument, bit side, int level);
+    return ((instrument * 2 + int'(side)) * LEVELS) + level;
+  endfunction
+
+  function int visible_total(int instrument, bit side, int level);
+    int key = book_key(instrument, side, level);
+    int total = 0;
+    if (book.exists(key)) for (int i = 0; i < book[key].size(); i++) total += book[key][i].shown;
+    return total;
+  endfunction
+
+  function bit level_occupied(int instrument, bit side, int level);
+    int key = book_key(instrument, side, level);
+    return book.exists(key) && book[key].size() > 0;
+  endfunction
+
+  // Best level of a side, -1 when empty
+  function int best_level(int instrument, bit side);
+    if (!side) begin
+      for (int l = LEVELS - 1; l >= 0; l--) if (level_occupied(instrument, side, l)) return l;
+    end else begin
+      for (int l = 0; l < LEVELS; l++) if (level_occupied(instrument, side, l)) return l;
+    end
+    return -1;
+  endfunction
+
+  function bit crosses(int instrument, bit side, int level);
+    int best = best_level(instrument, !side);
+    if (best < 0) return 0;
+    return side ? (best >= level) : (best <= level);
+  endfunction
+
+  function void publish_level(int instrument, bit side, int level);
+    emit_md(MD_LEVEL, instrument, side, config_.instr_base[instrument] + level,
+            visible_total(instrument, side, level));
+  endfunction
+
+  function void append(hsm_tb_order order);
+    int key = book_key(order.instrument, order.side, order.level);
+    order.resting = 1;
+    order.arrival = arrival_count++;
+    book[key].push_back(order);
+  endfunction
+
+  function void unlink(hsm_tb_order order);
+    int key = book_key(order.instrument, order.side, order.level);
+    for (int i = 0; i < book[key].size(); i++) if (book[key][i] == order) begin
+      book[key].delete(i);
+      break;
+    end
+    order.resting = 0;
+  endfunction
+
+  function void free_slot(hsm_tb_order order);
+    hsm_tb_lane_state lane;
+    if (order.transient) return;
+    lane = lanes[order.lane];
+    lane.slots.delete(order.slot);
+    lane.generation[order.slot] = (order.gen + 1) % 256;
+    lane.free_queue.push_back(order.slot);
+  endfunction
+
+  function void touch(hsm_tb_order order);
+    touched.push_back(order);
+  endfunction
+
+  // Cancel a resting order and publish its level
+  function void cancel_resting(hsm_tb_order order, int reason, logic [47:0] client_id, bit publish = 1);
+    int quantity = order.open;
+    unlink(order);
+    order.cancelled += quantity;
+    order.open  = 0;
+    order.shown = 0;
+    report_order(RPT_CANCELLED, order, quantity, reason, client_id);
+    free_slot(order);
+    touch(order);
+    if (publish) publish_level(order.instrument, order.side, order.level);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Matching
+  // --------------------------------------------------------------------------
+  function int fok_available(hsm_tb_order order, int stp);
+    int available = 0;
+    bit opposite = !order.side;
+    int best = best_level(order.instrument, opposite);
+    if (best < 0) return 0;
+    for (int step = 0; step < LEVELS; step++) begin
+      int level = opposite ? best + step : best - step;
+      int key;
+      if (level < 0 || level >= LEVELS) break;
+      if (order.side ? level < order.level : level > order.level) break;
+      key = book_key(order.instrument, opposite, level);
+      if (!book.exists(key)) continue;
+      for (int i = 0; i < book[key].size(); i++) begin
+        hsm_tb_order resting = book[key][i];
+        if (resting.firm == order.firm && stp != STP_NONE) begin
+          if (stp == STP_RESTING) continue;
+          // The level of a same-firm order counts only what shows ahead of it
+          available = 0;
+          for (int l = 0; l < step; l++) begin
+            int passed = opposite ? best + l : best - l;
+            int passed_key = book_key(order.instrument, opposite, passed);
+            if (book.exists(passed_key))
+              for (int j = 0; j < book[passed_key].size(); j++) available += book[passed_key][j].open;
+          end
+          for (int j = 0; j < i; j++) available += book[key][j].shown;
+          return available;
+        end
+        available += resting.open;
+      end
+    end
+    return available;
+  endfunction
+
+  // Sweep the opposite side; gives 1 when STP stopped the incoming order
+  function bit sweep(hsm_tb_order order, int stp);
+    bit opposite = !order.side;
+    bit stopped = 0;
+    last_levels_swept = 0;
+    while (order.open > 0 && !stopped) begin
+      int level = best_level(order.instrument, opposite);
+      int key;
+      bit taken = 0;
+      if (level < 0) break;
+      if (order.side ? level < order.level : level > order.level) break;
+      key = book_key(order.instrument, opposite, level);
+      last_levels_swept++;
+      while (order.open > 0 && book[key].size() > 0) begin
+        hsm_tb_order resting = book[key][0];
+        if (resting.firm == order.firm && stp != STP_NONE) begin
+          if (stp == STP_AGGRESSOR) begin
+            stopped = 1;
+            break;
+          end
+          cancel_resting(resting, C_STP_RESTING, '0, 0);
+          taken = 1;
+          if (stp == STP_BOTH) begin
+            stopped = 1;
+            break;
+          end
+          continue;
+        end
+        begin
+          int quantity = order.open < resting.shown ? order.open : resting.shown;
+          int price = config_.instr_base[order.instrument] + level;
+          order.open     -= quantity;
+          order.filled   += quantity;
+          resting.open   -= quantity;
+          resting.shown  -= quantity;
+          resting.filled += quantity;
+          report_fill(order, 1, quantity, price);
+          report_fill(resting, 0, quantity, price);
+          emit_md(MD_TRADE, order.instrument, order.side, price, quantity);
+          last_fills++;
+          fill_count++;
+          taken = 1;
+          touch(resting);
+          if (resting.open == 0) begin
+            unlink(resting);
+            free_slot(resting);
+          end else if (resting.shown == 0) begin
+            unlink(resting);
+            resting.shown = resting.display < resting.open ? resting.display : resting.open;
+            append(resting);
+          end
+        end
+      end
+      if (taken) publish_level(order.instrument, opposite, level);
+      if (!taken) break;
+    end
+    return stopped;
+  endfunction
+
+  // Match, then cancel or rest the remainder
+  function void execute(hsm_tb_order order, int tif, int stp, bit match, logic [47:0] client_id);
+    bit stopped = 0;
+    last_fills = 0;
+    if (match) begin
+      if (tif == TIF_FOK && fok_available(order, stp) < order.open) begin
+        int quantity = order.open;
+        order.cancelled += quantity;
+        order.open = 0;
+        report_order(RPT_CANCELLED, order, quantity, C_FOK, client_id);
+        return;
+      end
+      stopped = sweep(order, stp);
+    end
+    if (order.open > 0 && (stopped || tif != TIF_REST)) begin
+      int quantity = order.open;
+      order.cancelled += quantity;
+      order.open = 0;
+      report_order(RPT_CANCELLED, order, quantity, stopped ? C_STP_AGGRESSOR : C_IOC, client_id);
+    end else if (order.open > 0) begin
+      order.shown = (order.display != 0 && order.display < order.open) ? order.display : order.open;
+      append(order);
+      publish_level(order.instrument, order.side, order.level);
+    end
+    if (!order.resting) free_slot(order);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Lane commands
+  // --------------------------------------------------------------------------
+  function void lane_add(msg_t msg, int firm, int level, bit match);
+    int lane_index = config_.instr_lane[msg.instrument];
+    hsm_tb_lane_state lane = lanes[lane_index];
+    hsm_tb_order order;
+
+    if (msg.post_only && match && crosses(msg.instrument, msg.side, level)) begin
+      reject(msg, R_POST_ONLY);
+      return;
+    end
+
+    order = new();
+    order.lane       = lane_index;
+    order.instrument = msg.instrument;
+    order.side       = msg.side;
+    order.level      = level;
+    order.session    = msg.session;
+    order.firm       = firm;
+    order.original   = msg.quantity;
+    order.open       = msg.quantity;
+    order.display    = msg.display;
+    if (msg.tif == TIF_REST) begin
+      if (lane.never_used < config_.lane_slots) begin
+        order.slot = lane.never_used++;
+        order.gen  = 0;
+      end else if (lane.free_queue.size() > 0) begin
+        order.slot = lane.free_queue.pop_front();
+        order.gen  = lane.generation[order.slot];
+      end else begin
+        reject(msg, R_NO_FREE_SLOT);
+        return;
+      end
+      order.id = make_order_id(0, lane_index, order.slot, order.gen);
+      lane.slots[order.slot] = order;
+    end else begin
+      order.transient = 1;
+      order.id = make_transient_id(lane_index, lane.transient_count);
+      lane.transient_count = (lane.transient_count + 1) % (1 << 23);
+    end
+    orders.push_back(order);
+    touch(order);
+    report_order(RPT_ACK, order, msg.quantity, 0, msg.client_id);
+    execute(order, msg.tif, msg.stp, match, msg.client_id);
+  endfunction
+
+  function hsm_tb_order find_order(msg_t msg, int lane_index);
+    hsm_tb_lane_state lane = lanes[lane_index];
+    int slot = id_slot(msg.order_id);
+    if (msg.order_id[25]) return null;
+    if (slot >= config_.lane_slots) return null;
+    if (!lane.slots.exists(slot)) return null;
+    if (lane.slots[slot].gen != id_gen(msg.order_id)) return null;
+    return lane.slots[slot];
+  endfunction
+
+  function bit owner_ok(msg_t msg, hsm_tb_order order, int firm, bit priv_firm);
+    return int'(msg.session) == order.session || (priv_firm && firm == order.firm);
+  endfunction
+
+  function void lane_cancel(msg_t msg, int firm, bit priv_firm);
+    hsm_tb_order order = find_order(msg, id_lane(msg.order_id));
+    if (order == null) begin
+      reject(msg, R_UNKNOWN_ORDER);
+      return;
+    end
+    if (!owner_ok(msg, order, firm, priv_firm)) begin
+      reject(msg, R_NOT_OWNER);
+      return;
+    end
+    cancel_resting(order, C_REQUESTED, msg.client_id);
+  endfunction
+
+  function void lane_replace(msg_t msg, int firm, bit priv_firm, int level, bit match);
+    hsm_tb_order order = find_order(msg, id_lane(msg.order_id));
+    bit keep;
+    if (order == null) begin
+      reject(msg, R_UNKNOWN_ORDER);
+      return;
+    end
+    if (!owner_ok(msg, order, firm, priv_firm)) begin
+      reject(msg, R_NOT_OWNER);
+      return;
+    end
+    if (order.instrument != int'(msg.instrument)) begin
+      reject(msg, R_INSTRUMENT_MISMATCH);
+      return;
+    end
+    if (msg.quantity == 0) begin
+      cancel_resting(order, C_REQUESTED, msg.client_id);
+      return;
+    end
+    keep = level == order.level && int'(msg.quantity) < order.open;
+    if (!keep && msg.post_only && match && crosses(order.instrument, order.side, level)) begin
+      reject(msg, R_POST_ONLY);
+      return;
+    end
+    touch(order);
+    order.original += int'(msg.quantity) - order.open;
+    report_order(RPT_REPLACED, order, msg.quantity, 0, msg.client_id);
+    if (keep) begin
+      order.open = msg.quantity;
+      if (order.shown > order.open) order.shown = order.open;
+      publish_level(order.instrument, order.side, order.level);
+      return;
+    end
+    unlink(order);
+    publish_level(order.instrument, order.side, order.level);
+    order.level = level;
+    order.open  = msg.quantity;
+    execute(order, TIF_REST, msg.stp, match, msg.client_id);
+  endfunction
+
+  // Cancel every resting order of a lane that the filter picks, in slot order
+  function void lane_mass(int lane_index, bit by_firm, int target, int reason);
+    hsm_tb_lane_state lane = lanes[lane_index];
+    hsm_tb_order picked[$];
+    foreach (lane.slots[slot]) begin
+      hsm_tb_order order = lane.slots[slot];
+      if (by_firm ? order.firm == target : order.session == target) picked.push_back(order);
+    end
+    foreach (picked[i]) cancel_resting(picked[i], reason, '0);
+  endfunction
+
+  // Uncross of one instrument on entry to OPEN
+  function void uncross(int instrument);
+    int best_volume = 0;
+    int best_imbalance = 0;
+    int best_distance = 0;
+    int best_price = -1;
+    int reference_level = reference[instrument] - config_.instr_base[instrument];
+    for (int level = 0; level < LEVELS; level++) begin
+      int bids = 0;
+      int asks = 0;
+      int volume, imbalance, distance;
+      for (int l = level; l < LEVELS; l++) begin
+        int key = book_key(instrument, 0, l);
+        if (book.exists(key)) for (int i = 0; i < book[key].size(); i++) bids += book[key][i].open;
+      end
+      for (int l = 0; l <= level; l++) begin
+        int key = book_key(instrument, 1, l);
+        if (book.exists(key)) for (int i = 0; i < book[key].size(); i++) asks += book[key][i].open;
+      end
+      volume = bids < asks ? bids : asks;
+      imbalance = bids > asks ? bids - asks : asks - bids;
+      distance = level > reference_level ? level - reference_level : reference_level - level;
+      if (volume == 0) continue;
+      if (best_price < 0 || volume > best_volume ||
+          (volume == best_volume && imbalance < best_imbalance) ||
+          (volume == best_volume && imbalance == best_imbalance && distance < best_distance)) begin
+        best_volume = volume;
+        best_imbalance = imbalance;
+        best_distance = distance;
+        best_price = level;
+      end
+    end
+    if (best_price < 0) begin
+      emit_md(MD_AUCTION, instrument, 0, reference[instrument], 0);
+      return;
+    end
+    emit_md(MD_AUCTION, instrument, 0, config_.instr_base[instrument] + best_price, best_volume);
+    while (best_volume > 0) begin
+      int bid_level = best_level(instrument, 0);
+      int ask_level = best_level(instrument, 1);
+      hsm_tb_order bid = book[book_key(instrument, 0, bid_level)][0];
+      hsm_tb_order ask = book[book_key(instrument, 1, ask_level)][0];
+      int quantity = bid.open < ask.open ? bid.open : ask.open;
+      int price = config_.instr_base[instrument] + best_price;
+      if (quantity > best_volume) quantity = best_volume;
+      bid.open -= quantity;
+      bid.filled += quantity;
+      ask.open -= quantity;
+      ask.filled += quantity;
+      if (bid.shown > bid.open) bid.shown = bid.open;
+      if (ask.shown > ask.open) ask.shown = ask.open;
+      report_fill(bid, 1, quantity, price);
+      report_fill(ask, 0, quantity, price);
+      emit_md(MD_TRADE, instrument, 0, price, quantity);
+      touch(bid);
+      touch(ask);
+      best_volume -= quantity;
+      if (bid.open == 0) begin
+        unlink(bid);
+        free_slot(bid);
+        publish_level(instrument, 0, bid_level);
+      end
+      if (ask.open == 0) begin
+        unlink(ask);
+        free_slot(ask);
+        publish_level(instrument, 1, ask_level);
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Router and merger order
+  // --------------------------------------------------------------------------
+  function bit lane_ok(int lane);
+    return lane < config_.num_lanes && config_.lane_enabled[lane];
+  endfunction
+
+  function void set_phase(int instrument, int new_phase, ref int opened[$]);
+    if (new_phase == PHASE_OPEN && phase[instrument] != PHASE_OPEN) opened.push_back(instrument);
+    phase[instrument] = new_phase;
+  endfunction
+
+  function void process(msg_t msg, int verdict, int firm, bit priv_firm, logic [63:0] seq, bit late);
+    int instrument = int'(msg.instrument);
+    this.seq  = seq;
+    this.late = late;
+    touched.delete();
+    touched_instruments.delete();
+    last_fills = 0;
+    last_levels_swept = 0;
+
+    if (verdict != R_ACCEPTED) begin
+      reject(msg, verdict);
+      return;
+    end
+
+    case (int'(msg.kind))
+      MSG_ADD: begin
+        int level;
+        if (!config_.instr_configured[instrument]) begin
+          reject(msg, R_UNKNOWN_INSTRUMENT);
+          return;
+        end
+        if (!lane_ok(config_.instr_lane[instrument])) begin
+          reject(msg, R_LANE_DISABLED);
+          return;
+        end
+        if (phase[instrument] == PHASE_CLOSED ||
+            (phase[instrument] != PHASE_OPEN && (msg.tif != TIF_REST || msg.post_only))) begin
+          reject(msg, R_PHASE);
+          return;
+        end
+        if (msg.market) level = msg.side ? 0 : LEVELS - 1;
+        else level = int'($signed(msg.price)) - config_.instr_base[instrument];
+        if (level < 0 || level >= LEVELS) begin
+          reject(msg, R_OUT_OF_BAND);
+          return;
+        end
+        touched_instruments.push_back(instrument);
+        lane_add(msg, firm, level, phase[instrument] == PHASE_OPEN);
+      end
+
+      MSG_CANCEL: begin
+        if (!lane_ok(id_lane(msg.order_id))) begin
+          reject(msg, R_UNKNOWN_ORDER);
+          return;
+        end
+        lane_cancel(msg, firm, priv_firm);
+      end
+
+      MSG_REPLACE: begin
+        int level;
+        if (!config_.instr_configured[instrument]) begin
+          reject(msg, R_UNKNOWN_INSTRUMENT);
+          return;
+        end
+        if (!lane_ok(config_.instr_lane[instrument])) begin
+          reject(msg, R_LANE_DISABLED);
+          return;
+        end
+        if (config_.instr_lane[instrument] != id_lane(msg.order_id)) begin
+          reject(msg, R_INSTRUMENT_MISMATCH);
+          return;
+        end
+        if (phase[instrument] == PHASE_CLOSED) begin
+          reject(msg, R_PHASE);
+          return;
+        end
+        level = int'($signed(msg.price)) - config_.instr_base[instrument];
+        if (level < 0 || level >= LEVELS) begin
+          reject(msg, R_OUT_OF_BAND);
+          return;
+        end
+        touched_instruments.push_back(instrument);
+        lane_replace(msg, firm, priv_firm, level, phase[instrument] == PHASE_OPEN);
+      end
+
+      MSG_MASS_CANCEL: begin
+        report_t report = new_report(RPT_MASS_ACK);
+        report.session = msg.session;
+        report.tail    = msg.client_id;
+        emit_report(report);
+        for (int lane = 0; lane < config_.num_lanes; lane++)
+          if (lane_ok(lane)) lane_mass(lane, msg.scope, int'(msg.order_id[11:0]), C_MASS);
+      end
+
+      MSG_CONTROL: begin
+        report_t report = new_report(RPT_CONTROL_ACK);
+        int opened[$];
+        report.session    = msg.session;
+        report.instrument = msg.instrument;
+        report.tail       = msg.client_id;
+        if (msg.action != ACTION_KILL && !msg.scope && !config_.instr_configured[instrument]) begin
+          reject(msg, R_UNKNOWN_INSTRUMENT);
+          return;
+        end
+        emit_report(report);
+        case (int'(msg.action))
+          ACTION_PHASE: begin
+            if (!msg.scope) begin
+              emit_md(MD_PHASE, instrument, 0, 0, 0, msg.phase);
+              set_phase(instrument, msg.phase, opened);
+            end else begin
+              for (int i = 0; i < INSTRUMENTS; i++)
+                if (config_.instr_configured[i] && phase[i] != int'(msg.phase)) begin
+                  emit_md(MD_PHASE, i, 0, 0, 0, msg.phase);
+                  set_phase(i, msg.phase, opened);
+                end
+            end
+            for (int lane = 0; lane < config_.num_lanes; lane++)
+              if (lane_ok(lane))
+                foreach (opened[i]) if (config_.instr_lane[opened[i]] == lane) begin
+                  touched_instruments.push_back(opened[i]);
+                  uncross(opened[i]);
+                end
+          end
+          ACTION_REFERENCE: begin
+            reference[instrument] = int'($signed(msg.price));
+            emit_md(MD_REFERENCE, instrument, 0, reference[instrument], 0);
+          end
+          ACTION_KILL: begin
+            for (int lane = 0; lane < config_.num_lanes; lane++)
+              if (lane_ok(lane)) lane_mass(lane, 0, int'(msg.order_id[11:0]), C_KILL);
+          end
+          default: ;
+        endcase
+      end
+
+      default: reject(msg, R_UNKNOWN_TYPE);
+    endcase
+
+    if (check_invariants) check_after_message();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Invariants
+  // --------------------------------------------------------------------------
+  function void check_order(hsm_tb_order order);
+    if (order.filled + order.open + order.cancelled != order.original) begin
+      $error("model: order %0h filled %0d open %0d cancelled %0d original %0d", order.id, order.filled,
+             order.open, order.cancelled, order.original);
+      errors++;
+    end
+  endfunction
+
+  function void check_crossed(int instrument);
+    int bid, ask;
+    if (phase[instrument] != PHASE_OPEN) return;
+    bid = best_level(instrument, 0);
+    ask = best_level(instrument, 1);
+    if (bid >= 0 && ask >= 0 && bid >= ask) begin
+      $error("model: instrument %0d crossed in OPEN, bid level %0d ask level %0d", instrument, bid, ask);
+      errors++;
+    end
+  endfunction
+
+  function void check_after_message();
+    foreach (touched[i]) check_order(touched[i]);
+    foreach (touched_instruments[i]) check_crossed(touched_instruments[i]);
+  endfunction
+
+  function void check_all();
+    foreach (orders[i]) check_order(orders[i]);
+    for (int i = 0; i < INSTRUMENTS; i++) if (config_.instr_configured[i]) check_crossed(i);
+  endfunction
+
+  function int open_orders();
+    int count = 0;
+    foreach (lanes[l]) count += lanes[l].slots.num();
+    return count;
+  endfunction
+endclass

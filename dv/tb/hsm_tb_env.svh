@@ -1,0 +1,378 @@
+// ============================================================================
+// hsm_tb_env.svh : testbench environment, configuration and checking
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Register map
+// ----------------------------------------------------------------------------
+localparam int REG_ID              = 12'h000;
+localparam int REG_CTRL            = 12'h004;
+localparam int REG_STATUS          = 12'h008;
+localparam int REG_PORT_ENABLE     = 12'h00C;
+localparam int REG_LANE_ENABLE     = 12'h010;
+localparam int REG_HOLD_WINDOW     = 12'h014;
+localparam int REG_MAX_QUANTITY    = 12'h018;
+localparam int REG_SEQ_BASE_LO     = 12'h020;
+localparam int REG_SEQ_BASE_HI     = 12'h024;
+localparam int REG_NEXT_SEQ_LO     = 12'h028;
+localparam int REG_JRN_BASE_LO     = 12'h030;
+localparam int REG_JRN_BASE_HI     = 12'h034;
+localparam int REG_JRN_PAGES_LOG2  = 12'h038;
+localparam int REG_JRN_IDLE_FLUSH  = 12'h03C;
+localparam int REG_JRN_COMMIT_LO   = 12'h040;
+localparam int REG_JRN_CONSUMER_LO = 12'h048;
+localparam int REG_JRN_CONSUMER_HI = 12'h04C;
+localparam int REG_JRN_STATUS      = 12'h050;
+localparam int REG_JRN_RETRY       = 12'h054;
+localparam int REG_KILL_SESSION    = 12'h060;
+localparam int REG_SESS_INDEX      = 12'h080;
+localparam int REG_SESS_DATA0      = 12'h084;
+localparam int REG_SESS_FLAGS      = 12'h094;
+localparam int REG_SESS_CMD        = 12'h098;
+localparam int REG_INSTR_INDEX     = 12'h0A0;
+localparam int REG_INSTR_BASE      = 12'h0A4;
+localparam int REG_INSTR_REF       = 12'h0A8;
+localparam int REG_INSTR_INFO      = 12'h0AC;
+localparam int REG_INSTR_CMD       = 12'h0B0;
+localparam int REG_CNT_RELEASED    = 12'h100;
+localparam int REG_CNT_LATE        = 12'h108;
+localparam int REG_CNT_STALL_JOURNAL = 12'h110;
+localparam int REG_CNT_STALL_ROUTER  = 12'h118;
+localparam int REG_CNT_REPORTS     = 12'h120;
+localparam int REG_CNT_REJECTS     = 12'h128;
+localparam int REG_CNT_FILLS       = 12'h130;
+localparam int REG_CNT_MD_UPDATES  = 12'h138;
+
+class hsm_tb_env;
+  virtual hsm_tb_system_if sys;
+  virtual hsm_tb_sink_if report_vif;
+  virtual hsm_tb_sink_if md_vif;
+  virtual hsm_tb_axi_if axi_vif;
+  virtual hsm_tb_apb_if apb_vif;
+
+  hsm_tb_config          config_;
+  hsm_tb_port_driver     ports[PORTS];
+  hsm_tb_dram            dram;
+  hsm_tb_apb             apb;
+  hsm_tb_output_monitor  report_monitor;
+  hsm_tb_output_monitor  md_monitor;
+  hsm_tb_journal_monitor journal;
+  hsm_tb_sequencer_model sequencer;
+  hsm_tb_book_model      book;
+  hsm_tb_coverage        coverage;
+  int errors;
+  int mismatch_limit = 10;
+
+  // Release order found by the last check, as queue indices
+  int released[$];
+  bit released_late[$];
+
+  function new(virtual hsm_tb_system_if sys, virtual hsm_tb_source_if in_vifs[PORTS],
+               virtual hsm_tb_sink_if report_vif, virtual hsm_tb_sink_if md_vif,
+               virtual hsm_tb_axi_if axi_vif, virtual hsm_tb_apb_if apb_vif,
+               int num_lanes, int lane_instruments, int lane_slots, bit [63:0] seed);
+    this.sys = sys;
+    this.report_vif = report_vif;
+    this.md_vif = md_vif;
+    this.axi_vif = axi_vif;
+    this.apb_vif = apb_vif;
+    config_ = new();
+    config_.num_lanes = num_lanes;
+    config_.lane_instruments = lane_instruments;
+    config_.lane_slots = lane_slots;
+    for (int l = 0; l < MAX_LANES; l++) config_.lane_enabled[l] = l < num_lanes;
+    foreach (ports[p]) ports[p] = new(p, in_vifs[p], sys);
+    dram = new(axi_vif, sys, seed ^ 64'hD7A1);
+    apb = new(apb_vif);
+    report_monitor = new("report", report_vif, sys, seed ^ 64'h5E70);
+    md_monitor = new("market data", md_vif, sys, seed ^ 64'h3D11);
+    journal = new(config_);
+    sequencer = new(config_);
+    book = new(config_);
+    coverage = new();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Agents
+  // --------------------------------------------------------------------------
+  task start();
+    apb.idle();
+    fork
+      foreach (ports[p]) begin
+        automatic int q = p;
+        fork
+          ports[q].run();
+        join_none
+      end
+      dram.run();
+      report_monitor.run();
+      md_monitor.run();
+      watch_ports();
+    join_none
+  endtask
+
+  // Port-level views of full queues and backpressure
+  task watch_ports();
+    forever begin
+      @(sys.monitor_cb);
+      if (!sys.monitor_cb.rst_n) continue;
+      foreach (ports[p])
+        if (ports[p].driving && !ports[p].vif.source_cb.tready) coverage.sample_port_full(p);
+      if (report_vif.sink_cb.tvalid && !report_monitor.ready) coverage.sample_backpressure(0);
+      if (md_vif.sink_cb.tvalid && !md_monitor.ready) coverage.sample_backpressure(1);
+      if (axi_vif.subordinate_cb.awvalid && !dram.aw_ready) coverage.sample_backpressure(2);
+      if (axi_vif.subordinate_cb.wvalid && !dram.w_ready) coverage.sample_backpressure(3);
+    end
+  endtask
+
+  task wait_cycles(int count);
+    repeat (count) @(sys.monitor_cb);
+  endtask
+
+  task reset_engine(int cycles = 10);
+    sys.drive_cb.rst_n <= 1'b0;
+    repeat (cycles) @(sys.monitor_cb);
+    sys.drive_cb.rst_n <= 1'b1;
+    @(sys.monitor_cb);
+    clear_state();
+  endtask
+
+  function void clear_state();
+    foreach (ports[p]) begin
+      ports[p].accepted.delete();
+      ports[p].log.delete();
+    end
+    dram.completed.delete();
+    dram.reset();
+    report_monitor.beats.delete();
+    report_monitor.cycles.delete();
+    md_monitor.beats.delete();
+    md_monitor.cycles.delete();
+    journal.reset();
+    sequencer.reset();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Tables and registers
+  // --------------------------------------------------------------------------
+  task write_session(int session);
+    logic [127:0] entry = '0;
+    entry[11:0] = 12'(config_.sess_firm[session]);
+    entry[12]   = config_.sess_priv_control[session];
+    entry[13]   = config_.sess_priv_firm[session];
+    apb.write(REG_SESS_INDEX, session);
+    for (int w = 0; w < 4; w++) apb.write(REG_SESS_DATA0 + 4 * w, entry[32*w+:32]);
+    apb.write(REG_SESS_FLAGS, {29'd0, config_.sess_killed[session], config_.sess_enabled[session],
+                               config_.sess_configured[session]});
+    apb.write(REG_SESS_CMD, 2);
+  endtask
+
+  task write_instrument(int instrument, bit expect_error = 0);
+    apb.write(REG_INSTR_INDEX, instrument);
+    apb.write(REG_INSTR_BASE, config_.instr_base[instrument]);
+    apb.write(REG_INSTR_REF, config_.instr_ref[instrument]);
+    apb.write(REG_INSTR_INFO, {19'd0, config_.instr_configured[instrument], 2'(config_.instr_phase[instrument]),
+                               8'(config_.instr_local[instrument]), 2'(config_.instr_lane[instrument])});
+    apb.write(REG_INSTR_CMD, 2, expect_error);
+  endtask
+
+  task write_consumer(longint consumer);
+    apb.write(REG_JRN_CONSUMER_LO, consumer[31:0]);
+    apb.write(REG_JRN_CONSUMER_HI, consumer[63:32]);
+    config_.jrn_consumer = consumer;
+  endtask
+
+  // Load every register and table from config_, then set RUN
+  task configure(bit run = 1, bit instruments = 1);
+    logic [31:0] value;
+    apb.read(REG_ID, value);
+    if (value !== 32'h4853_4D45) begin
+      $error("registers: ID %08h", value);
+      errors++;
+    end
+    apb.write(REG_PORT_ENABLE, config_.port_enable_mask);
+    begin
+      int mask = 0;
+      for (int l = 0; l < MAX_LANES; l++) if (config_.lane_enabled[l]) mask |= 1 << l;
+      apb.write(REG_LANE_ENABLE, mask);
+    end
+    apb.write(REG_HOLD_WINDOW, config_.hold_window);
+    apb.write(REG_MAX_QUANTITY, config_.max_quantity);
+    apb.write(REG_SEQ_BASE_LO, config_.seq_base[31:0]);
+    apb.write(REG_SEQ_BASE_HI, config_.seq_base[63:32]);
+    apb.write(REG_JRN_BASE_LO, config_.jrn_base[31:0]);
+    apb.write(REG_JRN_BASE_HI, config_.jrn_base[63:32]);
+    apb.write(REG_JRN_PAGES_LOG2, config_.jrn_pages_log2);
+    apb.write(REG_JRN_IDLE_FLUSH, config_.jrn_idle_flush);
+    write_consumer(config_.jrn_consumer);
+    for (int s = 0; s < 4096; s++) if (config_.sess_configured[s]) write_session(s);
+    if (instruments) for (int i = 0; i < INSTRUMENTS; i++) if (config_.instr_configured[i]) write_instrument(i);
+    book.reset();
+    if (run) apb.write(REG_CTRL, 1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Standard setup: sessions on every port, instruments across the lanes
+  // --------------------------------------------------------------------------
+  function void standard_tables(int sessions_per_port = 8, int instruments = 64, int start_phase = PHASE_OPEN);
+    for (int p = 0; p < PORTS; p++)
+      for (int k = 0; k < sessions_per_port; k++) begin
+        int session = p * 256 + k;
+        config_.add_session(session, 1 + (session % 5), k == 0, k < 2);
+      end
+    for (int i = 0; i < instruments; i++) begin
+      int lane = i % config_.num_lanes;
+      int local_index = i / config_.num_lanes;
+      int base = 1000 + 400 * i - 20000;
+      config_.add_instrument(i, lane, local_index, base, base + 128, start_phase);
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Drain
+  // --------------------------------------------------------------------------
+  function bit ports_empty();
+    foreach (ports[p]) if (ports[p].pending.size() > 0 || ports[p].driving) return 0;
+    return 1;
+  endfunction
+
+  // Wait for every port to drain and the outputs to stay quiet
+  task drain(int quiet_cycles = 400, longint limit = 2_000_000);
+    longint start = sys.monitor_cb.cycle;
+    int quiet = 0;
+    int last_reports = -1, last_md = -1, last_bursts = -1;
+    while (quiet < quiet_cycles) begin
+      @(sys.monitor_cb);
+      move_bursts();
+      if (!ports_empty() || report_monitor.beats.size() != last_reports ||
+          md_monitor.beats.size() != last_md || dram.bursts_seen != last_bursts || dram.outstanding != 0) begin
+        quiet = 0;
+        last_reports = report_monitor.beats.size();
+        last_md = md_monitor.beats.size();
+        last_bursts = dram.bursts_seen;
+      end else begin
+        quiet++;
+      end
+      if (sys.monitor_cb.cycle - start > limit) begin
+        $error("drain: engine still busy after %0d cycles", limit);
+        errors++;
+        break;
+      end
+    end
+    move_bursts();
+  endtask
+
+  function void move_bursts();
+    while (dram.completed.size() > 0) journal.take(dram.completed.pop_front(), config_.jrn_consumer);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Check everything seen against the models
+  // --------------------------------------------------------------------------
+  function void run_models();
+    accepted_t merged[$];
+    logic [255:0] records[$];
+
+    // Ingress in port order
+    sequencer.reset();
+    foreach (ports[p])
+      foreach (ports[p].log[i]) begin
+        coverage.sample_message(int'(ports[p].log[i].msg.kind));
+        void'(sequencer.ingress(ports[p].log[i]));
+      end
+
+    // Release order from the journal
+    move_bursts();
+    journal.stream(records);
+    sequencer.check_release(records, released, released_late);
+    begin
+      longint release_cycles[$];
+      longint first_cycle[longint];
+      foreach (report_monitor.beats[i]) begin
+        report_t report = report_monitor.beats[i];
+        longint n = longint'(report.global_seq) - config_.seq_base;
+        if (!first_cycle.exists(n)) first_cycle[n] = report_monitor.cycles[i];
+      end
+      foreach (released[n]) release_cycles.push_back(first_cycle.exists(n) ? first_cycle[n] : 64'h7FFF_FFFF_FFFF_FFFF);
+      sequencer.mark_late_candidates(released, release_cycles);
+      sequencer.check_late(released, released_late);
+    end
+
+    // Book in release order
+    book.reset();
+    foreach (released[n]) begin
+      queued_t item = sequencer.queued[released[n]];
+      book.process(item.msg, item.verdict, item.firm, item.priv_firm, 64'(config_.seq_base + n), released_late[n]);
+      if (item.msg.kind == MSG_ADD) coverage.sample_fills(book.last_fills, book.last_levels_swept);
+    end
+    book.check_all();
+  endfunction
+
+  function void compare_outputs();
+    int shown = 0;
+    int count = report_monitor.beats.size() > book.reports.size() ? report_monitor.beats.size() : book.reports.size();
+    for (int i = 0; i < count; i++) begin
+      report_t got, want;
+      if (i >= report_monitor.beats.size()) begin
+        $error("report %0d missing: expected %s", i, report_diff('0, book.reports[i]));
+        errors++;
+        break;
+      end
+      if (i >= book.reports.size()) begin
+        got = report_monitor.beats[i];
+        $error("report %0d unexpected: type %0d seq %0d", i, got.kind, got.global_seq);
+        errors++;
+        break;
+      end
+      got = report_monitor.beats[i];
+      want = book.reports[i];
+      coverage.sample_report(got);
+      if (got !== want) begin
+        errors++;
+        if (shown++ < mismatch_limit)
+          $error("report %0d type %0d reason %0d seq %0d (got/expected):%s", i, want.kind, want.reason, want.global_seq,
+                 report_diff(got, want));
+      end
+    end
+    count = md_monitor.beats.size() > book.updates.size() ? md_monitor.beats.size() : book.updates.size();
+    shown = 0;
+    for (int i = 0; i < count; i++) begin
+      md_t got, want;
+      if (i >= md_monitor.beats.size()) begin
+        $error("market data %0d missing: expected%s", i, md_diff('0, book.updates[i]));
+        errors++;
+        break;
+      end
+      if (i >= book.updates.size()) begin
+        got = md_monitor.beats[i];
+        $error("market data %0d unexpected: type %0d seq %0d", i, got.kind, got.global_seq);
+        errors++;
+        break;
+      end
+      got = md_monitor.beats[i];
+      want = book.updates[i];
+      coverage.sample_md(got);
+      if (got !== want) begin
+        errors++;
+        if (shown++ < mismatch_limit)
+          $error("market data %0d type %0d seq %0d (got/expected):%s", i, want.kind, want.global_seq, md_diff(got, want));
+      end
+    end
+  endfunction
+
+  function int check_all();
+    run_models();
+    compare_outputs();
+    return errors + sequencer.errors + book.errors + journal.errors;
+  endfunction
+
+  function void summary(string name);
+    $display("%s: %0d messages released, %0d reports, %0d updates, %0d journal bursts, %0d open orders",
+             name, released.size(), report_monitor.beats.size(), md_monitor.beats.size(), dram.bursts_seen,
+             book.open_orders());
+    $display("%s: coverage messages %0.0f%%, rejects %0.0f%%, cancels %0.0f%%, phases %0.0f%%, fills %0.0f%%, full ports %0.0f%%, backpressure %0.0f%%",
+             name, coverage.message_cg.get_coverage(), coverage.reject_cg.get_coverage(),
+             coverage.cancel_cg.get_coverage(), coverage.phase_cg.get_coverage(), coverage.fill_cg.get_coverage(),
+             coverage.port_full_cg.get_coverage(), coverage.backpressure_cg.get_coverage());
+  endfunction
+endclass

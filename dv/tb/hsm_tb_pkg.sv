@@ -1,0 +1,16 @@
+// ============================================================================
+// hsm_tb_pkg.sv : testbench classes and reference model
+// ============================================================================
+
+package hsm_tb_pkg;
+
+  `include "hsm_tb_types.svh"
+  `include "hsm_tb_agents.svh"
+  `include "hsm_tb_sequencer_model.svh"
+  `include "hsm_tb_book_model.svh"
+  `include "hsm_tb_scoreboard.svh"
+  `include "hsm_tb_env.svh"
+  `include "hsm_tb_traffic.svh"
+  `include "hsm_tb_tests.svh"
+
+endpackage

@@ -1,0 +1,216 @@
+// ============================================================================
+// hsm_tb_scoreboard.svh : journal assembly, stream comparison, coverage
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Field names for mismatch reports
+// ----------------------------------------------------------------------------
+function automatic string report_diff(report_t got, report_t want);
+  string text = "";
+  if (got.channel_seq !== want.channel_seq) text = {text, $sformatf(" channel_seq %0d/%0d", got.channel_seq, want.channel_seq)};
+  if (got.global_seq !== want.global_seq) text = {text, $sformatf(" global_seq %0d/%0d", got.global_seq, want.global_seq)};
+  if (got.kind !== want.kind) text = {text, $sformatf(" type %0d/%0d", got.kind, want.kind)};
+  if (got.reason !== want.reason) text = {text, $sformatf(" reason %0d/%0d", got.reason, want.reason)};
+  if (got.late !== want.late) text = {text, $sformatf(" late %0b/%0b", got.late, want.late)};
+  if (got.side !== want.side) text = {text, $sformatf(" side %0b/%0b", got.side, want.side)};
+  if (got.aggressor !== want.aggressor) text = {text, $sformatf(" aggressor %0b/%0b", got.aggressor, want.aggressor)};
+  if (got.session !== want.session) text = {text, $sformatf(" session %0h/%0h", got.session, want.session)};
+  if (got.instrument !== want.instrument) text = {text, $sformatf(" instrument %0d/%0d", got.instrument, want.instrument)};
+  if (got.order_id !== want.order_id) text = {text, $sformatf(" order_id %0h/%0h", got.order_id, want.order_id)};
+  if (got.quantity !== want.quantity) text = {text, $sformatf(" quantity %0d/%0d", got.quantity, want.quantity)};
+  if (got.tail !== want.tail) text = {text, $sformatf(" client_id/price+leaves %0h/%0h", got.tail, want.tail)};
+  if (got.reserved !== want.reserved) text = {text, $sformatf(" reserved %0h/%0h", got.reserved, want.reserved)};
+  return text;
+endfunction
+
+function automatic string md_diff(md_t got, md_t want);
+  string text = "";
+  if (got.channel_seq !== want.channel_seq) text = {text, $sformatf(" channel_seq %0d/%0d", got.channel_seq, want.channel_seq)};
+  if (got.global_seq !== want.global_seq) text = {text, $sformatf(" global_seq %0d/%0d", got.global_seq, want.global_seq)};
+  if (got.kind !== want.kind) text = {text, $sformatf(" type %0d/%0d", got.kind, want.kind)};
+  if (got.late !== want.late) text = {text, $sformatf(" late %0b/%0b", got.late, want.late)};
+  if (got.side !== want.side) text = {text, $sformatf(" side %0b/%0b", got.side, want.side)};
+  if (got.instrument !== want.instrument) text = {text, $sformatf(" instrument %0d/%0d", got.instrument, want.instrument)};
+  if (got.price !== want.price) text = {text, $sformatf(" price %0d/%0d", $signed(got.price), $signed(want.price))};
+  if (got.quantity !== want.quantity) text = {text, $sformatf(" quantity %0d/%0d", got.quantity, want.quantity)};
+  if (got.phase !== want.phase) text = {text, $sformatf(" phase %0d/%0d", got.phase, want.phase)};
+  if (got.reserved !== want.reserved) text = {text, $sformatf(" reserved %0h/%0h", got.reserved, want.reserved)};
+  return text;
+endfunction
+
+// ----------------------------------------------------------------------------
+// Coverage
+// ----------------------------------------------------------------------------
+class hsm_tb_coverage;
+  int message_kind;
+  int reject_reason;
+  int cancel_reason;
+  int phase;
+  int fills;
+  int levels;
+  int port;
+  int channel;
+
+  covergroup message_cg;
+    kind_cp: coverpoint message_kind {
+      bins add = {MSG_ADD};
+      bins cancel = {MSG_CANCEL};
+      bins replace = {MSG_REPLACE};
+      bins mass_cancel = {MSG_MASS_CANCEL};
+      bins heartbeat = {MSG_HEARTBEAT};
+      bins control = {MSG_CONTROL};
+      bins unknown = {0, [7:15]};
+    }
+  endgroup
+
+  covergroup reject_cg;
+    reason_cp: coverpoint reject_reason {
+      bins reason[] = {[1:20]};
+    }
+  endgroup
+
+  covergroup cancel_cg;
+    reason_cp: coverpoint cancel_reason {
+      bins reason[] = {[1:7]};
+    }
+  endgroup
+
+  covergroup phase_cg;
+    phase_cp: coverpoint phase {
+      bins phase[] = {[0:3]};
+    }
+  endgroup
+
+  covergroup fill_cg;
+    fills_cp: coverpoint fills {
+      bins none = {0};
+      bins one = {1};
+      bins few = {[2:4]};
+      bins many = {[5:$]};
+    }
+    levels_cp: coverpoint levels {
+      bins none = {0};
+      bins one = {1};
+      bins several = {[2:15]};
+      bins deep = {[16:255]};
+      bins all = {256};
+    }
+  endgroup
+
+  covergroup port_full_cg;
+    port_cp: coverpoint port {
+      bins port[] = {[0:15]};
+    }
+  endgroup
+
+  covergroup backpressure_cg;
+    channel_cp: coverpoint channel {
+      bins report = {0};
+      bins market_data = {1};
+      bins journal_aw = {2};
+      bins journal_w = {3};
+    }
+  endgroup
+
+  function new();
+    message_cg = new();
+    reject_cg = new();
+    cancel_cg = new();
+    phase_cg = new();
+    fill_cg = new();
+    port_full_cg = new();
+    backpressure_cg = new();
+  endfunction
+
+  function void sample_message(int kind);
+    message_kind = kind;
+    message_cg.sample();
+  endfunction
+
+  function void sample_report(report_t report);
+    if (report.kind == RPT_REJECT) begin
+      reject_reason = int'(report.reason);
+      reject_cg.sample();
+    end
+    if (report.kind == RPT_CANCELLED) begin
+      cancel_reason = int'(report.reason);
+      cancel_cg.sample();
+    end
+  endfunction
+
+  function void sample_md(md_t update);
+    if (update.kind == MD_PHASE) begin
+      phase = int'(update.phase);
+      phase_cg.sample();
+    end
+  endfunction
+
+  function void sample_fills(int fill_count, int level_count);
+    fills = fill_count;
+    levels = level_count;
+    fill_cg.sample();
+  endfunction
+
+  function void sample_port_full(int full_port);
+    port = full_port;
+    port_full_cg.sample();
+  endfunction
+
+  function void sample_backpressure(int stalled_channel);
+    channel = stalled_channel;
+    backpressure_cg.sample();
+  endfunction
+endclass
+
+// ----------------------------------------------------------------------------
+// Journal assembly from completed bursts
+// ----------------------------------------------------------------------------
+class hsm_tb_journal_monitor;
+  hsm_tb_config config_;
+  logic [255:0] records[longint];
+  longint next_free;
+  int bursts;
+  int errors;
+
+  function new(hsm_tb_config config_);
+    this.config_ = config_;
+  endfunction
+
+  function void reset();
+    records.delete();
+    next_free = 0;
+  endfunction
+
+  function void take(burst_t burst, longint consumer);
+    longint ring = config_.ring_records();
+    bursts++;
+    foreach (burst.data[i]) begin
+      longint index = (burst.address - config_.jrn_base) / 32 + i;
+      longint record;
+      if (burst.address < config_.jrn_base || index >= ring) begin
+        $error("journal: address %0h outside the ring", burst.address + i * 32);
+        errors++;
+        continue;
+      end
+      record = (next_free / ring) * ring + index;
+      if (record < next_free) record += ring;
+      while (records.exists(record)) record += ring;
+      if (record >= consumer + ring) begin
+        $error("journal: record %0d written while the consumer pointer is %0d", record, consumer);
+        errors++;
+      end
+      records[record] = burst.data[i];
+      while (records.exists(next_free)) next_free++;
+    end
+  endfunction
+
+  function void stream(ref logic [255:0] out[$]);
+    out.delete();
+    for (longint n = 0; n < next_free; n++) out.push_back(records[n]);
+    foreach (records[n]) if (n > next_free) begin
+      $error("journal: record %0d written but record %0d missing", n, next_free);
+      errors++;
+      break;
+    end
+  endfunction
+endclass
