@@ -37,7 +37,7 @@ PNR_CONFIG  := syn/config.mk
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_ROWS  := $(shell tail -n +2 $(MUTANT_TABLE) 2>/dev/null | grep -c . || true)
 
-.PHONY: ci check-tools versions lint elab test mutants synth pnr clean \
+.PHONY: ci check-tools versions lint elab test test-long mutants synth pnr clean \
         $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
 # ----------------------------------------------------------------------------
@@ -93,6 +93,10 @@ elab:
 # make test T=name runs one test, T takes globs separated by commas.
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) $(if $(T),--filter '$(T)')
+
+# Long random runs, outside CI
+test-long:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --tests dv/tests/long.list $(if $(T),--filter '$(T)')
 
 # ----------------------------------------------------------------------------
 # Mutants

@@ -45,10 +45,11 @@ class Test:
         self.origin = origin
 
 
-def parse_lists(root):
+def parse_lists(root, lists):
     tests = {}
     errors = []
-    for path in sorted((root / "dv").rglob("tests.list")):
+    paths = [root / name for name in lists] if lists else sorted((root / "dv").rglob("tests.list"))
+    for path in paths:
         for number, raw in enumerate(path.read_text().splitlines(), 1):
             line = raw.split("#", 1)[0].strip()
             if not line:
@@ -171,10 +172,12 @@ def main():
     parser.add_argument("--filter", help="glob on test names, comma separated")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--list", action="store_true", help="list tests only")
+    parser.add_argument("--tests", action="append",
+                        help="test list to run instead of every dv/**/tests.list")
     args = parser.parse_args()
 
     root = args.root.resolve()
-    tests, errors = parse_lists(root)
+    tests, errors = parse_lists(root, args.tests)
     for error in errors:
         print(f"ERROR {error}")
     selected = list(tests.values())
