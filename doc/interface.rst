@@ -460,9 +460,10 @@ price. It fills against resting orders in price-time priority at each
 resting order's price. A market order behaves as a limit order at its band
 edge with its own time in force, so a market order with tif rest may rest
 there. An IOC remainder is cancelled with reason IOC. Any other remainder
-rests at the tail of its level. A post-only order that would fill is
-rejected with POST_ONLY and never acknowledged. In PREOPEN and HALTED an add
-rests without matching.
+rests at the tail of its level. A post-only order whose price reaches the
+best opposite price in OPEN is rejected with POST_ONLY and never
+acknowledged. In PREOPEN and HALTED an add rests without matching. A
+rejected add takes no slot and no transient ID.
 
 An FOK order is checked before any fill and is never partly filled. The
 check sums, over the opposite levels up to its limit in price-time order,
