@@ -1,0 +1,468 @@
+==================================================
+Hongshui-ME Matching Engine: Matching Lane
+==================================================
+
+.. sectnum::
+
+.. contents::
+   :local:
+   :depth: 1
+
+Overview
+========
+
+``hsm_lane`` holds the order book of the instruments assigned to one lane
+and runs every command that the router sends to it, strictly in command
+order. Its events are drained by the output merger. The following table
+lists its units.
+
+.. table:: Units of hsm_lane
+
+   ====================== ===================================================
+   Unit                   Job
+   ====================== ===================================================
+   ``hsm_matcher``        Command sequencing, adds and rests, event hold,
+                          trailing stage
+   ``hsm_sweep``          Price-time sweep of the opposite side, FOK
+                          pre-check
+   ``hsm_cancel``         Cancel, replace and mass cancel
+   ``hsm_lane_book_mux``  Sharing of the book ports between the three engines
+   ``hsm_order_store``    Record banks, slot valid flags, free-slot queue
+   ``hsm_price_ladder``   Level banks, occupancy bitmaps, best prices,
+                          instrument table copy
+   ``hsm_lane_bank``      One RAM bank with its write queue and read merge
+   ``hsm_free_queue``     FIFO of freed slots
+   ====================== ===================================================
+
+The engines talk through the lane interfaces ``hsm_store_if``,
+``hsm_ladder_if``, ``hsm_sweep_if`` and ``hsm_cancel_if``. At any time one
+engine owns the book ports, and the trailing stage writes only in a cycle
+in which the owner does not write, so requests never collide.
+
+The book lives in two banked RAMs. The order store keeps one record per
+resting order, and the price ladder keeps one entry per price level with the
+head and tail of the level's queue and its visible and hidden totals. The
+orders of a level form a doubly linked list through their records. Every
+RAM read is qualified by flops that reset: the slot valid flags for records
+and the occupancy bitmaps for levels, so no RAM needs an initialization
+pass.
+
+Writes to both RAMs are posted. Each bank has a short write queue that
+drains whenever the bank is not being read, and a read returns the RAM word
+merged with every queued write to the same address. A command therefore
+never waits for its own writes, and a later command reads what an earlier
+command wrote whatever the spacing between them. The last writes and the
+level event of an add or cancel run in a trailing stage, which overlaps the
+first cycle of the next command.
+
+Events and book changes depend only on the command sequence. Command
+spacing, event backpressure and queue fill levels change only when things
+happen, never what happens.
+
+Interface
+=========
+
+The following table lists the parameters.
+
+.. table:: Parameters of hsm_lane
+
+   ==================== ========= ======== =====================================
+   Parameter            Full size Layout   Meaning
+   ==================== ========= ======== =====================================
+   ``LANE``             0 to 3    0        Lane number, placed in order IDs
+   ``LANE_INSTRUMENTS`` 256       64       Instruments of the lane, power of 2
+   ``LANE_SLOTS``       32,768    4,096    Order slots, a power of 2 from 64
+                                           to 32,768
+   ==================== ========= ======== =====================================
+
+The following table lists the ports.
+
+.. table:: Ports of hsm_lane
+
+   ========== ========= ===========================================================
+   Port       Direction Use
+   ========== ========= ===========================================================
+   ``clk``    input     Engine clock
+   ``rst_n``  input     Synchronous reset, active low
+   ``cmd``    lane      Commands (valid, ready, ``lane_cmd_t``) and instrument
+                        table writes (``cfg_write``, ``cfg_local``,
+                        ``cfg_instrument``, ``cfg_base``)
+   ``events`` source    Events (valid, ready, ``event_t``)
+   ========== ========= ===========================================================
+
+``cmd.ready`` is low during reset and in the first cycle after it. A table
+write is taken in any cycle after reset and must not arrive while commands
+are in flight. The router writes the table only while the engine is
+stopped.
+
+Storage
+=======
+
+The following table lists the storage of one lane. Sizes are given for the
+full size.
+
+.. table:: Lane storage
+
+   ====================== ========================================== ======== ==============
+   Store                  Size                                       Kind     Qualified by
+   ====================== ========================================== ======== ==============
+   Order records          4 banks of 8,192 × 160 bits, interleaved   RAM      valid flags
+                          on slot bits [1:0], five 32-bit slices
+   Record write queues    6 entries a bank                           flops    reset
+   Slot valid flags       32,768 bits, read 128 to a row             flops    reset
+   Free-slot queue        6,554 words of five 23-bit entries, head   RAM and  reset
+                          group of 5 and tail buffer of 10 entries   flops
+   Levels                 4 banks of 32,768 × 94 bits, interleaved   RAM      bitmaps
+                          on level bits [1:0]
+   Level write queues     4 entries a bank                           flops    reset
+   Occupancy bitmaps      512 rows of 256 bits                       flops    reset
+   Best prices            512 entries of valid and level             flops    reset
+   Instrument table copy  256 × 42 bits (global instrument, base)    RAM      written first
+   Command FIFO           4 commands                                 flops    reset
+   Event FIFO             8 events                                   flops    reset
+   ====================== ========================================== ======== ==============
+
+A record has five slices, each with its own write enable, so the link
+updates of an unlink write one slice and need no read. The NEXT slice
+carries the fields that every order of a level shares, which lets a
+neighbour's next link be written whole. No field of another order can
+share the PREV slice, which is why a record takes five slices rather than
+four 32-bit ones. The following table gives the layout.
+
+.. table:: Order record
+
+   ======= ======== ==============================================================
+   Slice   Bits     Fields
+   ======= ======== ==============================================================
+   NEXT    31:0     next slot [31:17], side [16], level [15:8], local instrument [7:0]
+   PREV    63:32    previous slot [46:32], bits 63:47 unused
+   QTY     95:64    open quantity [95:80], visible remaining [79:64]
+   ID      127:96   generation [119:112], display quantity [111:96]
+   OWNER   159:128  session [151:140], firm [139:128]
+   ======= ======== ==============================================================
+
+The head of a level has its previous link pointing to itself and the tail
+has its next link pointing to itself. An unlink therefore knows from the
+record alone whether the order is a head, a tail or alone, and which
+neighbour links to write. A level entry holds head slot, tail slot, visible
+total and hidden total (15, 15, 32 and 32 bits). The visible total is the
+sum of the visible remainders, and the hidden total the sum of open minus
+visible. A level row of the RAM is addressed by local instrument, side and
+level bits [7:2].
+
+Slots come from a never-used counter (slot 0, 1, 2 and so on with
+generation 0) until every slot has been used, then from the head of the
+free-slot queue. A freed slot enters the tail of the queue with its
+generation plus one. The queue keeps its oldest entries in the head group
+and its newest in the tail buffer, and moves five entries per RAM access
+between them. When the head group is empty and words wait in the RAM, an
+add waits for the refill one or two cycles and never takes a slot from
+elsewhere, so allocation follows the command sequence only. An IOC or FOK
+order takes a transient ID ``{1, LANE, count}`` from a 23-bit counter and
+holds no slot.
+
+Commands
+========
+
+Schedule
+--------
+
+A command is taken from the command FIFO in the last cycle of the
+command before it. The following table gives the cycles of each command,
+counted from the cycle after it is taken, with the book RAM accesses of
+each cycle. Record and level writes are posted and reach the RAM in a later
+idle cycle of their bank.
+
+.. table:: Command schedule
+
+   ================== ===== ==================================================================
+   Command            Cycle Work
+   ================== ===== ==================================================================
+   Add                0     Bitmap row of the own side read, best prices of both sides read
+   \                  1     Crossing and occupancy decided, slot or transient ID taken,
+                            ACK. Level read when the level is occupied
+   \                  2     Occupied level: record written with the old tail as previous
+                            link, valid flag set, next command taken. Empty level: record
+                            and level written, bitmap bit set, best price updated, LEVEL
+   \                  3     Occupied level, in the trailing stage: old tail's next link
+                            written, level written, LEVEL
+   Cancel             0     Record read, valid flag row read
+   \                  1     Record and valid flag captured
+   \                  2     Stale and owner checks. Level read and instrument table read,
+                            first link written, valid flag cleared, slot queued for reuse.
+                            An order alone at its level clears its bitmap bit, and a row
+                            read looks for the next best price when that level was best
+   \                  3     Second link written for an order in the middle of its level,
+                            CANCELLED, next command taken
+   \                  4     Trailing stage: level written, LEVEL, best price updated
+   Kept replace       0-1   As a cancel
+   \                  2     Checks, QTY slice written, level read, REPLACED
+   \                  3     Next command taken. Trailing stage: level written, LEVEL
+   Moved replace      0-3   As a cancel, without freeing the slot. In cycle 3 the own row
+                            is read at the new level
+   \                  4-5   As add cycles 1 and 2, with the same order ID and slot
+   Crossing add       1     ACK, first opposite level read, sweep started
+   ================== ===== ==================================================================
+
+The sweep reads the head record of the best opposite level and takes two
+cycles for each fill: one to read the next record and one to fill against
+it. When the record read is the tail of its level, the occupancy row is
+read beside it and the next level is held in a flop, so the first fill at
+the next level comes four cycles after the last fill at the previous one. An
+iceberg whose visible part is used up while other orders wait behind it
+moves to the tail of the level with three record writes over three cycles.
+At the end of the sweep the remainder is cancelled (IOC, FOK or
+STP_AGGRESSOR) or rests as a non-crossing add from cycle 2.
+
+Forwarding
+----------
+
+Neighbouring commands meet on the same state in the places listed below.
+Each has a fixed outcome.
+
+* Record and level RAMs. A read returns the RAM word merged with the queued
+  writes of its address, so it sees every write posted up to and including
+  its own cycle. A write posted in the same cycle as a read of the same
+  slot is seen by that read.
+* Slot valid flags. The row read forwards a flag set or cleared in the same
+  cycle.
+* Occupancy bitmaps. The occupancy bit of a row read forwards a bit written
+  in the same cycle. The row itself and the next-level search see the row
+  before the write. They meet a write of the same row only when a cancel
+  empties a best level and searches from it, and that level is left out of
+  the search. A checker asserts that no other write meets a row read.
+* Best prices. The lookup forwards a best price written in the same cycle,
+  which happens when the trailing stage of a cancel updates the best price
+  while the next add looks it up.
+* Free-slot queue. A command frees its slots before the next command
+  allocates, and a freed slot is visible to the allocation of the next
+  command at any spacing. An add that frees its own slot after a full fill
+  does so as the last step of its message.
+
+The trailing stage runs only beside the first cycle of the next command,
+which neither writes nor emits events. A checker asserts this.
+
+Event order
+-----------
+
+Every message ends with an event whose ``last`` bit is set. Events wait in a
+one-entry hold register until the next event arrives or the command ends,
+so the final event of a message is marked ``last`` when the command ends,
+including a mass cancel whose length is not known in advance. A command
+with ``last`` set that gives no event produces one ``EVT_NONE`` event with
+``last`` set. The order of events within a message is the one that the
+interface specification gives. The following table lists the events and the
+fields that each carries. Fields not named are zero.
+
+.. table:: Lane events
+
+   ============= ===================================================================
+   Event         Fields
+   ============= ===================================================================
+   ACK           side, instrument, session, order ID, quantity, client ID
+   REJECT        reason, and side, instrument, session, order ID, quantity and
+                 client ID copied from the command
+   FILL          side, instrument, session, order ID and client ID of the
+                 aggressor, quantity, leaves (aggressor open after the fill), price
+                 (``base + level``), contra session, contra order ID, contra leaves
+   CANCELLED     reason, side, instrument, session and order ID of the order,
+                 quantity cancelled, client ID of the command for REQUESTED, IOC,
+                 FOK and STP_AGGRESSOR, zero for STP_RESTING, MASS and KILL
+   REPLACED      side, instrument, session and order ID of the order, new open
+                 quantity, client ID of the replace
+   LEVEL         side, instrument, price (``base + level``), visible total
+   NONE          ``last`` only
+   ============= ===================================================================
+
+An add that would cross and is post-only is rejected with POST_ONLY before
+the free-slot check, so a post-only order that would cross is never
+rejected with NO_FREE_SLOT. A cancel or replace is checked for a stale ID
+first, then for ownership, then, for a replace, for the instrument.
+
+Mass cancel and kill
+--------------------
+
+A mass cancel reads the valid flags one 128-slot row at a time and jumps to
+the next aligned group of four slots that holds an order. The four slots of
+a group sit in different banks, so their records are read in one cycle and
+compared with the target session or firm (a kill compares the session).
+The next group is read while the current one is compared, so a group
+without a match costs one cycle, and a group read beside a match is read
+again later. Each match is read again and
+cancelled with the cancel sequence, in slot order, because the cancel
+before it may have moved its links. The lane takes no other command until
+the scan has ended, so the orders of other sessions keep their places.
+
+FOK pre-check
+-------------
+
+An FOK order is acknowledged and then checked before any fill. With STP
+none, the pre-check reads the opposite occupancy row, keeps the levels
+between the best opposite level and the limit, and reads the lowest such
+level of each bank, four levels per cycle, adding their visible and hidden
+totals in a pipelined adder tree of one adder a stage. The comparison of
+the sum with the quantity takes one more cycle. With an STP mode it walks the resting
+records in price-time order, reading one record every three cycles, and
+applies the self-trade rule of the interface specification. The order is
+cancelled with reason FOK and no fill when the sum falls short.
+
+Flow control
+============
+
+The engine moves on from a step that writes, emits or reads only when the
+event FIFO has 5 free entries, every record bank queue has 3 free entries
+and every level bank queue has 2. That covers every push before the next
+check, so the event FIFO and the write queues never overflow and nothing is
+dropped. Event backpressure therefore stalls the engine, then the command
+FIFO, then the router. A cycle that captures RAM data never stalls, because
+the merged read data is valid for one cycle only.
+
+Reset
+=====
+
+``rst_n`` clears the engine state, the FIFOs, the write queues, the valid
+flags, the bitmaps, the best prices, the free-slot queue pointers, the
+never-used counter and the transient counter. The instrument table copy
+must be written again after reset. RAM contents are never read without a
+qualifying flag, so their value after reset does not matter.
+
+Performance
+===========
+
+The following table gives the measured issue intervals and access counts,
+all from the test ``lane_perf`` with no event backpressure. The access
+target counts the record and level RAMs only. The free-slot queue and
+instrument table accesses are printed beside it.
+
+.. table:: Measured performance
+
+   ====================================== ============= ============= ==================
+   Quantity                               Target        Measured      Other RAMs
+   ====================================== ============= ============= ==================
+   Issue interval, non-crossing add       4 cycles      3 cycles      none
+   Issue interval, cancel                 4 cycles      4 cycles      none
+   Issue interval, replace moved          6 cycles      6 cycles      none
+   Fill at one level                      2 cycles      2 cycles      none
+   Fill at the next level                 none          4 cycles      none
+   Accesses, add to an occupied level     4 at most     4             none
+   Accesses, add to an empty level        4 at most     2             none
+   Accesses, cancel                       5 at most     5 worst,      free queue 0.17,
+                                                        4.17 mean     table 1
+   Mass cancel scan, no match             4 slots a     3.66 slots a  none
+                                          cycle         cycle
+   Kill, 256 orders                       none          4.52 cycles   free queue 0.2
+                                                        an order
+   FOK first fill over k levels, STP none none          14 + k/4      none
+                                                        cycles, 15
+                                                        for one level
+   ====================================== ============= ============= ==================
+
+The test ``lane_full_mass`` fills a full-size store with 32,768 orders of
+one session, kills them and fills the store again from the free-slot
+queue. The following table gives the accesses per order that it prints.
+
+.. table:: Accesses of a full store
+
+   ============= ================ ==================
+   Phase         Book accesses    Free-queue accesses
+   ============= ================ ==================
+   Fill          3.98             0
+   Kill          5.95, scan reads 0.20
+                 included
+   Rebuild       3.98             0.20
+   ============= ================ ==================
+
+A kill of 32,768 orders therefore holds the lane for about 150,000 cycles.
+The FOK figure counts from the cycle the command is taken to the cycle its
+first fill is formed, and the test checks it against 15 + k/4 for 1, 16
+and 256 levels.
+
+Timing
+======
+
+One lane at the layout size (64 instruments, 4,096 slots) was synthesized
+on its own, with flat ports around ``hsm_lane`` and the top-level clock of
+600 MHz at the slow corner. The following table gives the result, before
+any layout repair and with wires estimated from fan-out.
+
+.. table:: Trial synthesis of one lane
+
+   ========================= ===========================================
+   Quantity                  Value
+   ========================= ===========================================
+   Cells                     239,534 (52,521 registers)
+   RAM macros                71 of 2,048 × 39
+   Worst setup slack         −18 ps, on 12 endpoints
+   Total negative slack      −216 ps
+   ========================= ===========================================
+
+Every failing path ends on a macro address pin and runs through three
+unbuffered nets with fan-outs of 12 to 28, which take about 800 ps of the
+path before repair. Layout and the full size were not run.
+
+Verification
+============
+
+The lane testbench ``tb_lane`` drives commands into the lane and compares
+every event, field by field, with a reference book written from the
+interface specification. Each random test runs its command stream twice,
+once with zero command spacing and no backpressure and once with random
+spacing and 60% event readiness, and the two event streams must be equal.
+After every run the book may not be crossed where matching is on, and the
+open quantity traced from the event stream must equal the reference book,
+with every fill and cancel within the open quantity of its order. The
+order store has its own testbench ``tb_order_store``, which checks
+allocation order, posted record writes with slice masks, quad reads, valid
+flags and the scan rows against a reference store, with the free-slot queue
+moving through its RAM. The following table lists the tests.
+
+.. table:: Lane tests
+
+   ======================== ====================================================
+   Test                     Content
+   ======================== ====================================================
+   ``lane_basic``           Event order of rest, cancel of head, middle and
+                            tail, owner and stale rejects, crossing sells and
+                            IOC, market orders, call phase, end marks
+   ``lane_reuse``           Slot reuse then a stale cancel, and a filled order, 300
+                            IOCs, then the stale cancel of the filled order
+   ``lane_exhaust``         Store of 64 slots filled, NO_FREE_SLOT, slot reuse
+                            order, refills through the free-queue RAM
+   ``lane_sweep``           One order on each of 256 levels swept, 200-level
+                            sweeps with cancel-resting and cancel-aggressor
+                            firing mid-sweep, and FOK orders over 256 levels
+                            with same-firm orders in range, for each STP mode,
+                            one short of the fillable quantity and exact
+   ``lane_replace``         Kept place, moved order, crossing replace, zero
+                            quantity, mismatch, stale, post-only, STP
+   ``lane_types``           Post-only, iceberg refresh, FOK equal to visible
+                            plus hidden and one short, FOK over eleven levels
+                            of all four banks on both sides, FOK with every
+                            STP mode, STP modes on adds
+   ``lane_mass``            Mass cancel by session and firm on a sparse book,
+                            no match, kill of a full store
+   ``lane_reset``           Four resets in mid-traffic, each followed at once
+                            by new traffic
+   ``lane_perf``            The figures of the performance table
+   ``lane_random_*``        20,000 random commands on four instruments, with and
+                            without replace, FOK, STP, iceberg, post-only and
+                            mass cancel, on 256 and 64 slots
+   ``lane_full_*``          Full size (256 instruments, 32,768 slots): kill of
+                            32,768 orders with one report each, sweeps,
+                            20,000 random commands
+   ``order_store_*``        Order store against its reference, 64 and 4,096
+                            slots
+   ======================== ====================================================
+
+Not Built
+=========
+
+The following features are not built yet.
+
+* ``CMD_UNCROSS``. The auction comes in a later release. The lane answers
+  the command with its end mark only (an ``EVT_NONE`` event when ``last`` is
+  set), so the message is closed and nothing hangs. ``CMD_END`` is a
+  barrier and is answered the same way, which is its final behaviour.
+* The FOK pre-check with an STP mode walks records one every three cycles
+  and does not first check the level totals, so its first fill can come
+  later than the four-levels-per-cycle figure.

@@ -1,0 +1,96 @@
+// ============================================================================
+// hsm_lane_chk.sv : lane handshakes and engine invariants
+// ============================================================================
+
+module hsm_lane_chk
+  import hsm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic cmd_valid,
+    input logic cmd_ready,
+    input logic in_valid,
+    input logic in_ready,
+    input logic out_push,
+    input logic out_ready,
+    input logic evt_valid,
+    input logic evt_ready,
+    input event_t evt,
+    input logic emit,
+    input logic sweep_emit,
+    input logic cancel_emit,
+    input logic post_valid,
+    input logic post_emit,
+    input logic quiet,
+    input logic cancel_start,
+    input logic cancel_idle,
+    input logic cancel_done,
+    input logic [3:0] record_reads,
+    input logic [3:0] record_writes,
+    input logic [3:0] level_reads,
+    input logic [3:0] level_writes,
+    input logic row_write_meets,
+    input logic row_write_own_level
+);
+
+  a_command_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready |=> cmd_valid)
+  else $error("lane command withdrawn before it was taken");
+
+  a_event_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && !evt_ready |=> evt_valid && $stable(
+      evt
+  ))
+  else $error("lane event changed before it was taken");
+
+  a_event_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready)
+  else $error("lane event pushed into a full FIFO");
+
+  a_command_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> in_valid)
+  else $error("lane command taken while none is shown");
+
+  a_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {emit, sweep_emit, cancel_emit, post_valid && post_emit}
+  ))
+  else $error("two lane engines emit in one cycle");
+
+  a_trailing_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) post_valid |-> quiet)
+  else $error("trailing stage runs beside a state that writes");
+
+  a_known_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {cmd_ready, evt_valid, out_push}
+  ))
+  else $error("lane handshake unknown");
+
+  // Engines and the trailing stage share the book ports without arbitration
+  a_one_record_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(record_reads))
+  else $error("two record reads in one cycle");
+
+  a_one_record_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(record_writes))
+  else $error("two record writes in one cycle");
+
+  a_one_level_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(level_reads))
+  else $error("two level reads in one cycle");
+
+  a_one_level_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(level_writes))
+  else $error("two level writes in one cycle");
+
+  a_row_write :
+  assert property (@(posedge clk) disable iff (!rst_n) row_write_meets |-> row_write_own_level)
+  else $error("bitmap row read beside a write of another level of that row");
+
+  a_cancel_start :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_start |-> cancel_idle || cancel_done)
+  else $error("cancel engine started while busy");
+
+endmodule

@@ -1,0 +1,241 @@
+// ============================================================================
+// hsm_price_ladder.sv : price levels, occupancy bitmaps and best prices
+// ============================================================================
+
+module hsm_price_ladder
+  import hsm_pkg::*;
+  import hsm_lane_pkg::*;
+#(
+    parameter int LANE_INSTRUMENTS = 256
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+          hsm_ladder_if.ladder                     port,
+    input logic                                    cfg_write,
+    // Index bits above the lane's instrument count are always zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                [LOCAL_INSTR_W-1:0] cfg_local,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                [      INSTR_W-1:0] cfg_instrument,
+    input logic                [      PRICE_W-1:0] cfg_base
+);
+
+  localparam int BANKS = 4;
+  localparam int INSTR_BITS = $clog2(LANE_INSTRUMENTS);
+  localparam int ROWS = 2 * LANE_INSTRUMENTS;
+  localparam int ROW_INDEX_W = INSTR_BITS + 1;
+  localparam int BANK_ADDR_W = INSTR_BITS + 1 + LEVEL_W - 2;
+  localparam int BANK_DEPTH = 1 << BANK_ADDR_W;
+  localparam int QUEUE_DEPTH = 4;
+  localparam int ROOM_NEEDED = 2;
+
+  function automatic logic [BANK_ADDR_W-1:0] bank_addr(logic [INSTR_BITS-1:0] instr, logic side,
+                                                       logic [LEVEL_W-3:0] row);
+    return {instr, side, row};
+  endfunction
+
+  // ==========================================================================
+  // Level banks, interleaved on level bits [1:0]
+  // ==========================================================================
+
+  logic [LEVEL_ENTRY_W-1:0] bank_data [BANKS];
+  logic [        BANKS-1:0] room_ok;
+  logic [              1:0] read_bank;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_banks
+    hsm_lane_bank #(
+        .DEPTH      (BANK_DEPTH),
+        .SLICE_W    (LEVEL_ENTRY_W),
+        .SLICES     (1),
+        .QUEUE_DEPTH(QUEUE_DEPTH),
+        .ROOM_NEEDED(ROOM_NEEDED)
+    ) u_bank (
+        .clk(clk),
+        .rst_n(rst_n),
+        .read((port.read && (port.read_level[1:0] == 2'(b))) ||
+              (port.quad_read && port.quad_mask[b])),
+        .read_addr(port.quad_read ? bank_addr(
+            port.quad_instr[INSTR_BITS-1:0], port.quad_side, port.quad_level[b][LEVEL_W-1:2]
+        ) : bank_addr(
+            port.read_instr[INSTR_BITS-1:0], port.read_side, port.read_level[LEVEL_W-1:2]
+        )),
+        .read_data(bank_data[b]),
+        .write(port.write && (port.write_level[1:0] == 2'(b))),
+        .write_addr(bank_addr(
+            port.write_instr[INSTR_BITS-1:0], port.write_side, port.write_level[LEVEL_W-1:2]
+        )),
+        .write_mask(1'b1),
+        .write_data(port.write_entry),
+        .room_ok(room_ok[b])
+    );
+    assign port.quad_entries[b] = bank_data[b];
+  end
+
+  assign port.write_room = &room_ok;
+
+  always_ff @(posedge clk) begin
+    if (port.read) begin
+      read_bank <= port.read_level[1:0];
+    end
+  end
+
+  assign port.read_entry = bank_data[read_bank];
+
+  // ==========================================================================
+  // Occupancy bitmaps
+  // ==========================================================================
+
+  logic [NUM_LEVELS-1:0] bitmap[ROWS];
+  logic [ROW_INDEX_W-1:0] bit_row;
+  logic [ROW_INDEX_W-1:0] read_row;
+  logic [NUM_LEVELS-1:0] read_row_word;
+  logic [NUM_LEVELS-1:0] row_q;
+  logic occupied_q;
+  logic row_side_q;
+
+  assign bit_row  = {port.bit_instr[INSTR_BITS-1:0], port.bit_side};
+  assign read_row = {port.row_instr[INSTR_BITS-1:0], port.row_side};
+
+  // One register a row, so the bitmaps stay flops with row enables
+  for (genvar r = 0; r < ROWS; r++) begin : g_bitmap
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        bitmap[r] <= '0;
+      end else if (port.bit_write && (bit_row == ROW_INDEX_W'(r))) begin
+        bitmap[r][port.bit_level] <= port.bit_value;
+      end
+    end
+  end
+
+  // A bit written in the same cycle is forwarded into the occupancy bit. The
+  // row and the search see the row before the write, which matters only
+  // when a cancel empties the level it searches from, and that level is
+  // left out of the search.
+  always_comb begin
+    read_row_word = bitmap[read_row];
+    if (port.bit_write && (bit_row == read_row)) begin
+      read_row_word[port.bit_level] = port.bit_value;
+    end
+  end
+
+  // The levels behind row_level are masked in the read cycle, so the next
+  // cycle holds only the search: lower levels for bids, higher for asks.
+  logic [NUM_LEVELS-1:0] behind_mask;
+  logic [NUM_LEVELS-1:0] behind_q;
+  logic                  bid_found;
+  logic [   LEVEL_W-1:0] bid_level;
+  logic                  ask_found;
+  logic [   LEVEL_W-1:0] ask_level;
+
+  always_comb begin
+    for (int i = 0; i < NUM_LEVELS; i++) begin
+      behind_mask[i] = (port.row_side == SIDE_BUY) ? (LEVEL_W'(i) < port.row_level) :
+          (LEVEL_W'(i) > port.row_level);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (port.row_read) begin
+      row_q      <= bitmap[read_row];
+      behind_q   <= bitmap[read_row] & behind_mask;
+      occupied_q <= read_row_word[port.row_level];
+      row_side_q <= port.row_side;
+    end
+  end
+
+  hsm_lane_find #(
+      .WIDTH  (NUM_LEVELS),
+      .HIGHEST(1'b1)
+  ) u_bid_find (
+      .bits (behind_q),
+      .found(bid_found),
+      .index(bid_level)
+  );
+
+  hsm_lane_find #(
+      .WIDTH  (NUM_LEVELS),
+      .HIGHEST(1'b0)
+  ) u_ask_find (
+      .bits (behind_q),
+      .found(ask_found),
+      .index(ask_level)
+  );
+
+  assign port.row_found       = (row_side_q == SIDE_BUY) ? bid_found : ask_found;
+  assign port.row_found_level = (row_side_q == SIDE_BUY) ? bid_level : ask_level;
+
+  assign port.row_occupied    = occupied_q;
+  assign port.row_bits        = row_q;
+
+  // ==========================================================================
+  // Best prices
+  // ==========================================================================
+
+  best_t best[ROWS];
+  logic [ROW_INDEX_W-1:0] best_write_row;
+  logic [ROW_INDEX_W-1:0] buy_row;
+  logic [ROW_INDEX_W-1:0] sell_row;
+
+  assign best_write_row = {port.best_write_instr[INSTR_BITS-1:0], port.best_write_side};
+  assign buy_row = {port.best_instr[INSTR_BITS-1:0], SIDE_BUY};
+  assign sell_row = {port.best_instr[INSTR_BITS-1:0], SIDE_SELL};
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_best
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        best[r] <= '0;
+      end else if (port.best_write && (best_write_row == ROW_INDEX_W'(r))) begin
+        best[r] <= port.best_write_value;
+      end
+    end
+  end
+
+  // A best price written in the same cycle is forwarded
+  assign port.best_buy = (port.best_write && (best_write_row == buy_row)) ?
+      port.best_write_value : best[buy_row];
+  assign port.best_sell = (port.best_write && (best_write_row == sell_row)) ?
+      port.best_write_value : best[sell_row];
+
+  // ==========================================================================
+  // Instrument table copy
+  // ==========================================================================
+
+  logic        [LANE_INSTR_W-1:0] table_rdata;
+
+  // Table writes are registered first; they come only while the engine is
+  // stopped, so the extra cycle is never seen
+  logic                           table_write;
+  logic        [  INSTR_BITS-1:0] table_write_index;
+  lane_instr_t                    table_write_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_write <= 1'b0;
+    end else if (table_write != cfg_write) begin
+      table_write <= cfg_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cfg_write) begin
+      table_write_index <= cfg_local[INSTR_BITS-1:0];
+      table_write_entry <= '{cfg_instrument, cfg_base};
+    end
+  end
+
+  hsm_ram_sp #(
+      .DEPTH  (LANE_INSTRUMENTS),
+      .SLICE_W(LANE_INSTR_W),
+      .SLICES (1)
+  ) u_table (
+      .clk  (clk),
+      .ce   (table_write || port.table_read),
+      .we   (table_write),
+      .addr (table_write ? table_write_index : port.table_instr[INSTR_BITS-1:0]),
+      .wdata(table_write_entry),
+      .rdata(table_rdata)
+  );
+
+  assign port.table_entry = table_rdata;
+
+endmodule

@@ -1,0 +1,734 @@
+// ============================================================================
+// hsm_sweep.sv : price-time sweep of the opposite book side
+// ============================================================================
+
+// Started by the matcher with the first opposite level already read, or with
+// fok set to run the FOK pre-check first. arm marks the cycles in which a
+// start may come. done holds for one cycle in
+// S_DONE, where the sweep drives no request.
+module hsm_sweep
+  import hsm_pkg::*;
+  import hsm_lane_pkg::*;
+#(
+    parameter int LANE = 0
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 go,
+          hsm_sweep_if.sweep    sweep,
+          hsm_store_if.matcher  store,
+          hsm_ladder_if.matcher ladder
+);
+
+  // ==========================================================================
+  // States
+  // ==========================================================================
+
+  typedef enum logic [4:0] {
+    S_IDLE,
+    S_LEVEL_DATA,
+    S_RECORD,
+    S_FILL,
+    S_REFRESH_TAIL,
+    S_REFRESH_NEXT,
+    S_SETTLE,
+    S_LEVEL_END,
+    S_FOK_ROW,
+    S_FOK_RANGE,
+    S_FOK_SCAN,
+    S_FOK_LEVEL,
+    S_FOK_LEVEL_DATA,
+    S_FOK_RECORD,
+    S_FOK_WALK,
+    S_FOK_CHECK,
+    S_FOK_FIND,
+    S_FOK_RESULT,
+    S_FOK_PASS,
+    S_DONE
+  } state_e;
+
+  localparam logic [LANE_W-1:0] LANE_ID = LANE_W'(LANE);
+
+  state_e state, state_n;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  logic [QTY_W-1:0] remaining, remaining_n;
+  logic stop, stop_n;
+  logic refused, refused_n;
+  logic [LEVEL_W-1:0] cur_level, cur_level_n;
+  level_t level, level_n;
+  logic level_changed, level_changed_n;
+  logic level_empty, level_empty_n;
+  record_t rec, rec_n;
+  logic rec_whole, rec_whole_n;
+  logic rec_same_firm, rec_same_firm_n;
+  logic rec_tail, rec_tail_n;
+  logic rec_take_all, rec_take_all_n;
+  logic rec_last_fill, rec_last_fill_n;
+  logic [QTY_W-1:0] rec_hidden, rec_hidden_n;
+  logic [QTY_W-1:0] rec_refresh, rec_refresh_n;
+  logic [QTY_W-1:0] refresh_add, refresh_add_n;
+  logic [SLOT_W-1:0] cur_slot, cur_slot_n;
+  logic next_found, next_found_n;
+  logic next_reach, next_reach_n;
+  logic [LEVEL_W-1:0] next_level, next_level_n;
+  logic [SLOT_W-1:0] refresh_tail, refresh_tail_n;
+  logic [SLOT_W-1:0] refresh_next, refresh_next_n;
+  logic [TOTAL_W-1:0] fok_sum, fok_sum_n;
+  logic [TOTAL_W-1:0] fok_level_sum, fok_level_sum_n;
+  logic fok_same_firm, fok_same_firm_n;
+  logic [NUM_LEVELS-1:0] fok_row, fok_row_n;
+  logic [5:0] fok_stage, fok_stage_n;
+  level_t fok_entry[4], fok_entry_n[4];
+  logic [TOTAL_W-1:0] fok_quad, fok_quad_n;
+  logic fok_covered, fok_covered_n;
+  logic [TOTAL_W-1:0] fok_cover, fok_cover_n;
+  logic [3:0] fok_mask, fok_mask_n;
+  logic [TOTAL_W-1:0] fok_part[4], fok_part_n[4];
+  logic [TOTAL_W-1:0] fok_pair[2], fok_pair_n[2];
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  logic opp_side;
+  logic same_firm;
+  logic take_all;
+  logic last_fill;
+  logic [QTY_W-1:0] fill_qty;
+  logic [TOTAL_W-1:0] visible_less_order;
+  logic [TOTAL_W-1:0] visible_less_rest;
+  logic [QTY_W-1:0] fill_open;
+  order_id_t resting_id;
+  record_t rd;
+  level_t lv;
+
+
+
+  assign opp_side = !sweep.side;
+  assign rd = store.read_record;
+  assign lv = ladder.read_entry;
+  assign same_firm = (sweep.stp != STP_NONE) && rec_same_firm;
+  // Decisions on a fill take one compare each, the subtractions run beside them
+  assign take_all = rec_take_all;
+  assign last_fill = rec_last_fill;
+  assign fill_qty = take_all ? rec.visible : remaining;
+  assign visible_less_order = level.visible - TOTAL_W'(rec.visible);
+  assign visible_less_rest = level.visible - TOTAL_W'(remaining);
+  assign fill_open = take_all ? rec_hidden : rec.open - remaining;
+  assign resting_id = '{transient: 1'b0, lane: LANE_ID, slot: cur_slot, gen: rec.gen};
+
+  // Levels between the best opposite level and the limit
+  logic [NUM_LEVELS-1:0] range_mask;
+  logic [LEVEL_W-1:0] range_low;
+  logic [LEVEL_W-1:0] range_high;
+  logic [3:0] pick_valid, pick_valid_n;
+  logic [LEVEL_W-1:0] pick_level[4], pick_level_n[4];
+
+  assign range_low  = (sweep.side == SIDE_BUY) ? sweep.first_level : sweep.limit;
+  assign range_high = (sweep.side == SIDE_BUY) ? sweep.limit : sweep.first_level;
+
+  always_comb begin
+    for (int i = 0; i < NUM_LEVELS; i++) begin
+      range_mask[i] = (LEVEL_W'(i) >= range_low) && (LEVEL_W'(i) <= range_high);
+    end
+  end
+
+  // Lowest occupied level left in each bank, searched in the cycle before
+  // its read from the next value of the row
+  logic [NUM_LEVELS-1:0] pick_row;
+
+  always_comb begin
+    pick_row = fok_row_n;
+  end
+
+  for (genvar b = 0; b < 4; b++) begin : g_pick
+    logic [NUM_LEVELS/4-1:0] bank_bits;
+    logic [LEVEL_W-3:0] bank_index;
+
+    for (genvar k = 0; k < NUM_LEVELS / 4; k++) begin : g_bits
+      assign bank_bits[k] = pick_row[4*k+b];
+    end
+
+    hsm_lane_find #(
+        .WIDTH  (NUM_LEVELS / 4),
+        .HIGHEST(1'b0)
+    ) u_find (
+        .bits (bank_bits),
+        .found(pick_valid_n[b]),
+        .index(bank_index)
+    );
+
+    assign pick_level_n[b] = {bank_index, 2'(b)};
+  end
+
+  always_ff @(posedge clk) begin
+    if (state inside {S_FOK_RANGE, S_FOK_SCAN}) begin
+      pick_valid <= pick_valid_n;
+      pick_level <= pick_level_n;
+    end
+  end
+
+  assign sweep.done = state == S_DONE;
+  assign sweep.remaining = remaining;
+  assign sweep.stopped = stop;
+  assign sweep.refused = refused;
+
+
+  // ==========================================================================
+  // Sweep engine
+  // ==========================================================================
+
+  always_comb begin
+    state_n                 = state;
+    remaining_n             = remaining;
+    stop_n                  = stop;
+    refused_n               = refused;
+    cur_level_n             = cur_level;
+    level_n                 = level;
+    level_changed_n         = level_changed;
+    level_empty_n           = level_empty;
+    rec_n                   = rec;
+    rec_whole_n             = rec_whole;
+    rec_same_firm_n         = rec_same_firm;
+    rec_tail_n              = rec_tail;
+    rec_take_all_n          = rec_take_all;
+    rec_last_fill_n         = rec_last_fill;
+    rec_hidden_n            = rec_hidden;
+    rec_refresh_n           = rec_refresh;
+    refresh_add_n           = refresh_add;
+    cur_slot_n              = cur_slot;
+    refresh_tail_n          = refresh_tail;
+    next_found_n            = next_found;
+    next_reach_n            = next_reach;
+    next_level_n            = next_level;
+    refresh_next_n          = refresh_next;
+    fok_sum_n               = fok_sum;
+    fok_level_sum_n         = fok_level_sum;
+    fok_same_firm_n         = fok_same_firm;
+    fok_row_n               = fok_row;
+    fok_stage_n             = fok_stage;
+    fok_covered_n           = fok_covered;
+    fok_cover_n             = fok_cover;
+    fok_mask_n              = fok_mask;
+    fok_part_n              = fok_part;
+    fok_pair_n              = fok_pair;
+    fok_entry_n             = fok_entry;
+    fok_quad_n              = fok_quad;
+
+    sweep.emit              = 1'b0;
+    sweep.evt               = '0;
+
+    store.read              = 1'b0;
+    store.read_slot         = cur_slot;
+    store.flag_read         = 1'b0;
+    store.flag_slot         = cur_slot;
+    store.write             = 1'b0;
+    store.write_slot        = cur_slot;
+    store.write_mask        = SLICE_ALL;
+    store.write_record      = rec;
+    store.valid_set         = 1'b0;
+    store.valid_set_slot    = cur_slot;
+    store.valid_clear       = 1'b0;
+    store.valid_clear_slot  = cur_slot;
+    store.alloc_take        = 1'b0;
+    store.free_push         = 1'b0;
+    store.free_entry        = '{slot: cur_slot, gen: rec.gen + 1'b1};
+    store.transient_take    = 1'b0;
+    store.scan_read         = 1'b0;
+    store.scan_row          = '0;
+
+    ladder.read             = 1'b0;
+    ladder.read_instr       = sweep.instr;
+    ladder.read_side        = opp_side;
+    ladder.read_level       = cur_level;
+    ladder.write            = 1'b0;
+    ladder.write_instr      = sweep.instr;
+    ladder.write_side       = opp_side;
+    ladder.write_level      = cur_level;
+    ladder.write_entry      = level;
+    ladder.quad_read        = 1'b0;
+    ladder.quad_mask        = '0;
+    ladder.quad_instr       = sweep.instr;
+    ladder.quad_side        = opp_side;
+    ladder.quad_level       = '{default: '0};
+    ladder.row_read         = 1'b0;
+    ladder.row_instr        = sweep.instr;
+    ladder.row_side         = opp_side;
+    ladder.row_level        = cur_level;
+    ladder.bit_write        = 1'b0;
+    ladder.bit_value        = 1'b0;
+    ladder.bit_instr        = sweep.instr;
+    ladder.bit_side         = opp_side;
+    ladder.bit_level        = cur_level;
+    ladder.best_instr       = sweep.instr;
+    ladder.best_write       = 1'b0;
+    ladder.best_write_instr = sweep.instr;
+    ladder.best_write_side  = opp_side;
+    ladder.best_write_value = '{ladder.row_found, ladder.row_found_level};
+    ladder.table_read       = 1'b0;
+    ladder.table_instr      = sweep.instr;
+
+    case (state)
+
+      // The matcher reads the first level in the start cycle
+      // The start values load whenever the matcher may start a sweep, so no
+      // register waits for the late start decision
+      S_IDLE: begin
+        remaining_n     = sweep.quantity;
+        stop_n          = 1'b0;
+        refused_n       = 1'b0;
+        cur_level_n     = sweep.first_level;
+        level_changed_n = 1'b0;
+        level_empty_n   = 1'b0;
+        fok_sum_n       = '0;
+        fok_cover_n     = '0;
+        refresh_add_n   = '0;
+        if (sweep.start) begin
+          if (!sweep.fok) begin
+            state_n = S_LEVEL_DATA;
+          end else if (sweep.stp == STP_NONE) begin
+            state_n = S_FOK_ROW;
+          end else begin
+            state_n = S_FOK_LEVEL;
+          end
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Fills at one level
+      // ----------------------------------------------------------------------
+
+      S_LEVEL_DATA: begin
+        level_n         = lv;
+        store.read      = 1'b1;
+        store.read_slot = lv.head;
+        cur_slot_n      = lv.head;
+        state_n         = S_RECORD;
+      end
+
+      S_RECORD: begin
+        rec_n           = rd;
+        rec_whole_n     = rd.visible == rd.open;
+        rec_hidden_n    = rd.open - rd.visible;
+        rec_refresh_n   = min_qty(rd.display, rd.open - rd.visible);
+        // The fill decisions are taken here from the RAM data into flops
+        rec_same_firm_n = rd.firm == sweep.firm;
+        rec_tail_n      = rd.next == cur_slot;
+        rec_take_all_n  = remaining >= rd.visible;
+        rec_last_fill_n = remaining == rd.visible;
+        state_n         = S_FILL;
+        // The row is read while the tail of the level is filled, so the
+        // next level comes from a flop when the level empties
+        if (rd.next == cur_slot) begin
+          ladder.row_read = 1'b1;
+        end
+      end
+
+      S_FILL: begin
+        next_found_n = ladder.row_found;
+        next_level_n = ladder.row_found_level;
+        next_reach_n = ladder.row_found && reaches(sweep.side, sweep.limit, ladder.row_found_level);
+        if (go) begin
+          if (same_firm && (sweep.stp == STP_AGGRESSOR)) begin
+            stop_n  = 1'b1;
+            state_n = S_LEVEL_END;
+          end else if (same_firm) begin
+            // Self-trade, resting order cancelled
+            sweep.emit           = 1'b1;
+            sweep.evt.kind       = EVT_CANCELLED;
+            sweep.evt.reason     = CXL_STP_RESTING;
+            sweep.evt.side       = opp_side;
+            sweep.evt.instrument = sweep.instrument;
+            sweep.evt.session    = rec.session;
+            sweep.evt.order_id   = resting_id;
+            sweep.evt.quantity   = TOTAL_W'(rec.open);
+            level_n.visible      = level.visible - TOTAL_W'(rec.visible);
+            level_n.hidden       = level.hidden - TOTAL_W'(rec_hidden);
+            level_changed_n      = 1'b1;
+            store.valid_clear    = 1'b1;
+            store.free_push      = 1'b1;
+            stop_n               = sweep.stp == STP_BOTH;
+            if (rec_tail) begin
+              level_empty_n = 1'b1;
+              state_n       = S_LEVEL_END;
+            end else begin
+              level_n.head            = rec.next;
+              store.write             = 1'b1;
+              store.write_slot        = rec.next;
+              store.write_mask        = SLICE_PREV;
+              store.write_record      = '0;
+              store.write_record.prev = rec.next;
+              if (sweep.stp == STP_BOTH) begin
+                state_n = S_LEVEL_END;
+              end else begin
+                store.read      = 1'b1;
+                store.read_slot = rec.next;
+                cur_slot_n      = rec.next;
+                state_n         = S_RECORD;
+              end
+            end
+          end else begin
+            // Fill against the head order
+            sweep.emit                = 1'b1;
+            sweep.evt.kind            = EVT_FILL;
+            sweep.evt.side            = sweep.side;
+            sweep.evt.instrument      = sweep.instrument;
+            sweep.evt.session         = sweep.session;
+            sweep.evt.order_id        = sweep.order_id;
+            sweep.evt.quantity        = TOTAL_W'(fill_qty);
+            sweep.evt.leaves          = take_all ? remaining - rec.visible : '0;
+            sweep.evt.price           = sweep.base + PRICE_W'(cur_level);
+            sweep.evt.client_id       = sweep.client_id;
+            sweep.evt.contra_session  = rec.session;
+            sweep.evt.contra_order_id = resting_id;
+            sweep.evt.contra_leaves   = fill_open;
+            remaining_n               = take_all ? remaining - rec.visible : '0;
+            level_n.visible           = take_all ? visible_less_order : visible_less_rest;
+            level_changed_n           = 1'b1;
+            if (take_all && rec_whole) begin
+              store.valid_clear = 1'b1;
+              store.free_push   = 1'b1;
+              if (rec_tail) begin
+                level_empty_n = 1'b1;
+                state_n       = S_LEVEL_END;
+              end else begin
+                level_n.head            = rec.next;
+                store.write             = 1'b1;
+                store.write_slot        = rec.next;
+                store.write_mask        = SLICE_PREV;
+                store.write_record      = '0;
+                store.write_record.prev = rec.next;
+                if (last_fill) begin
+                  state_n = S_LEVEL_END;
+                end else begin
+                  store.read      = 1'b1;
+                  store.read_slot = rec.next;
+                  cur_slot_n      = rec.next;
+                  state_n         = S_RECORD;
+                end
+              end
+            end else if (take_all) begin
+              // Iceberg refresh at the back of the level
+              refresh_add_n = rec_refresh;
+              store.write = 1'b1;
+              store.write_record = rec;
+              store.write_record.open = rec_hidden;
+              store.write_record.visible = rec_refresh;
+              if (rec_tail) begin
+                store.write_mask = SLICE_QTY;
+                if (last_fill) begin
+                  state_n = S_SETTLE;
+                end else begin
+                  store.read = 1'b1;
+                  state_n    = S_RECORD;
+                end
+              end else begin
+                store.write_mask = SLICE_QTY | SLICE_PREV | SLICE_NEXT;
+                store.write_record.prev = level.tail;
+                store.write_record.next = cur_slot;
+                level_n.head = rec.next;
+                level_n.tail = cur_slot;
+                refresh_tail_n = level.tail;
+                refresh_next_n = rec.next;
+                state_n = S_REFRESH_TAIL;
+              end
+            end else begin
+              store.write                = 1'b1;
+              store.write_mask           = SLICE_QTY;
+              store.write_record         = rec;
+              store.write_record.open    = fill_open;
+              store.write_record.visible = rec.visible - remaining;
+              state_n                    = S_LEVEL_END;
+            end
+          end
+        end
+      end
+
+      S_SETTLE: begin
+        state_n = S_LEVEL_END;
+      end
+
+      S_REFRESH_TAIL: begin
+        if (go) begin
+          store.write             = 1'b1;
+          store.write_slot        = refresh_tail;
+          store.write_mask        = SLICE_NEXT;
+          store.write_record      = rec;
+          store.write_record.next = cur_slot;
+          state_n                 = S_REFRESH_NEXT;
+        end
+      end
+
+      S_REFRESH_NEXT: begin
+        if (go) begin
+          store.write             = 1'b1;
+          store.write_slot        = refresh_next;
+          store.write_mask        = SLICE_PREV;
+          store.write_record      = '0;
+          store.write_record.prev = refresh_next;
+          if (remaining == '0) begin
+            state_n = S_LEVEL_END;
+          end else begin
+            store.read      = 1'b1;
+            store.read_slot = refresh_next;
+            cur_slot_n      = refresh_next;
+            state_n         = S_RECORD;
+          end
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Leaving a level
+      // ----------------------------------------------------------------------
+
+      S_LEVEL_END: begin
+        if (go) begin
+          if (level_changed) begin
+            sweep.emit = 1'b1;
+            sweep.evt = level_event(
+              opp_side,
+              sweep.instrument,
+              sweep.base + PRICE_W'(cur_level),
+              level_empty ? '0 : level.visible
+            );
+          end
+          if (level_empty) begin
+            ladder.bit_write        = 1'b1;
+            ladder.best_write       = 1'b1;
+            ladder.best_write_value = '{next_found, next_level};
+            if ((remaining != '0) && !stop && next_reach) begin
+              cur_level_n       = next_level;
+              ladder.read       = 1'b1;
+              ladder.read_level = next_level;
+              level_changed_n   = 1'b0;
+              level_empty_n     = 1'b0;
+              state_n           = S_LEVEL_DATA;
+            end else begin
+              state_n = S_DONE;
+            end
+          end else begin
+            if (level_changed) begin
+              ladder.write = 1'b1;
+            end
+            state_n = S_DONE;
+          end
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // FOK pre-check, read only
+      // ----------------------------------------------------------------------
+
+      // Without self-trade prevention the level totals decide. One level
+      // of each bank is read per cycle, and the totals are added in a
+      // pipelined tree behind the reads.
+      S_FOK_ROW: begin
+        ladder.row_read = 1'b1;
+        state_n         = S_FOK_RANGE;
+      end
+
+      S_FOK_RANGE: begin
+        fok_row_n     = ladder.row_bits & range_mask;
+        fok_stage_n   = '0;
+        fok_covered_n = 1'b0;
+        state_n       = S_FOK_SCAN;
+      end
+
+      S_FOK_SCAN: begin
+        fok_covered_n = fok_sum >= TOTAL_W'(remaining);
+        if (fok_covered) begin
+          ladder.read       = 1'b1;
+          ladder.read_level = sweep.first_level;
+          cur_level_n       = sweep.first_level;
+          state_n           = S_LEVEL_DATA;
+        end else if ((pick_valid == '0) && (fok_stage == '0)) begin
+          refused_n = 1'b1;
+          state_n   = S_DONE;
+        end else begin
+          if (pick_valid != '0) begin
+            ladder.quad_read = 1'b1;
+            ladder.quad_mask = pick_valid;
+            for (int b = 0; b < 4; b++) begin
+              ladder.quad_level[b] = pick_level[b];
+              if (pick_valid[b]) begin
+                fok_row_n[pick_level[b]] = 1'b0;
+              end
+            end
+          end
+          fok_stage_n = {fok_stage[4:0], pick_valid != '0};
+          fok_mask_n  = pick_valid;
+          for (int b = 0; b < 4; b++) begin
+            fok_entry_n[b] = fok_mask[b] ? ladder.quad_entries[b] : '0;
+            fok_part_n[b]  = fok_entry[b].visible + fok_entry[b].hidden;
+          end
+          fok_pair_n[0] = fok_part[0] + fok_part[1];
+          fok_pair_n[1] = fok_part[2] + fok_part[3];
+          fok_quad_n    = fok_pair[0] + fok_pair[1];
+          if (fok_stage[4]) begin
+            fok_sum_n = fok_sum + fok_quad;
+          end
+        end
+      end
+
+      S_FOK_LEVEL: begin
+        ladder.read     = 1'b1;
+        fok_level_sum_n = '0;
+        state_n         = S_FOK_LEVEL_DATA;
+      end
+
+      S_FOK_LEVEL_DATA: begin
+        level_n         = lv;
+        store.read      = 1'b1;
+        store.read_slot = lv.head;
+        cur_slot_n      = lv.head;
+        state_n         = S_FOK_RECORD;
+      end
+
+      S_FOK_RECORD: begin
+        rec_n   = rd;
+        state_n = S_FOK_WALK;
+      end
+
+      // Same-firm quantity is skipped for cancel-resting. For the other
+      // modes the walk ends at the first same-firm order
+      // fok_cover holds what is covered so far: the passed levels in full
+      // and, for cancel-aggressor and cancel-both, the shown quantity ahead
+      // on this level
+      S_FOK_WALK: begin
+        fok_same_firm_n = rec.firm == sweep.firm;
+        if (sweep.stp == STP_RESTING) begin
+          if (rec.firm != sweep.firm) begin
+            fok_sum_n   = fok_sum + TOTAL_W'(rec.open);
+            fok_cover_n = fok_sum + TOTAL_W'(rec.open);
+          end
+        end else if (rec.firm != sweep.firm) begin
+          fok_cover_n     = fok_cover + TOTAL_W'(rec.visible);
+          fok_level_sum_n = fok_level_sum + TOTAL_W'(rec.open);
+        end
+        state_n = S_FOK_CHECK;
+      end
+
+      // The next record is read before the sum is compared, so the read
+      // enable waits for no adder; a pass leaves it unused
+      S_FOK_CHECK: begin
+        if (rec.next != cur_slot) begin
+          store.read      = 1'b1;
+          store.read_slot = rec.next;
+        end
+        if (fok_cover >= TOTAL_W'(remaining)) begin
+          state_n = S_FOK_PASS;
+        end else if (fok_same_firm && (sweep.stp != STP_RESTING)) begin
+          refused_n = 1'b1;
+          state_n   = S_DONE;
+        end else if (rec.next == cur_slot) begin
+          if (sweep.stp != STP_RESTING) begin
+            fok_sum_n   = fok_sum + fok_level_sum;
+            fok_cover_n = fok_sum + fok_level_sum;
+          end
+          state_n = S_FOK_FIND;
+        end else begin
+          cur_slot_n = rec.next;
+          state_n    = S_FOK_RECORD;
+        end
+      end
+
+      S_FOK_FIND: begin
+        ladder.row_read = 1'b1;
+        state_n         = S_FOK_RESULT;
+      end
+
+      S_FOK_RESULT: begin
+        if (fok_sum >= TOTAL_W'(remaining)) begin
+          state_n = S_FOK_PASS;
+        end else if (ladder.row_found && reaches(
+                sweep.side, sweep.limit, ladder.row_found_level
+            )) begin
+          cur_level_n = ladder.row_found_level;
+          state_n     = S_FOK_LEVEL;
+        end else begin
+          refused_n = 1'b1;
+          state_n   = S_DONE;
+        end
+      end
+
+      S_FOK_PASS: begin
+        ladder.read       = 1'b1;
+        ladder.read_level = sweep.first_level;
+        cur_level_n       = sweep.first_level;
+        state_n           = S_LEVEL_DATA;
+      end
+
+      S_DONE: begin
+        state_n = S_IDLE;
+      end
+
+      default: begin
+      end
+    endcase
+
+    // The shown part of a refreshed iceberg joins the level one cycle after
+    // the fill, to keep one adder in each path
+    if (refresh_add != '0) begin
+      level_n.visible = level.visible + TOTAL_W'(refresh_add);
+      level_n.hidden  = level.hidden - TOTAL_W'(refresh_add);
+      refresh_add_n   = '0;
+    end
+  end
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state     <= S_IDLE;
+      fok_stage <= '0;
+    end else begin
+      state     <= state_n;
+      fok_stage <= fok_stage_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state != S_IDLE) || sweep.arm) begin
+      remaining     <= remaining_n;
+      stop          <= stop_n;
+      refused       <= refused_n;
+      cur_level     <= cur_level_n;
+      level         <= level_n;
+      level_changed <= level_changed_n;
+      level_empty   <= level_empty_n;
+      rec           <= rec_n;
+      rec_whole     <= rec_whole_n;
+      rec_same_firm <= rec_same_firm_n;
+      rec_tail      <= rec_tail_n;
+      rec_take_all  <= rec_take_all_n;
+      rec_last_fill <= rec_last_fill_n;
+      rec_hidden    <= rec_hidden_n;
+      rec_refresh   <= rec_refresh_n;
+      refresh_add   <= refresh_add_n;
+      cur_slot      <= cur_slot_n;
+      refresh_tail  <= refresh_tail_n;
+      next_found    <= next_found_n;
+      next_reach    <= next_reach_n;
+      next_level    <= next_level_n;
+      refresh_next  <= refresh_next_n;
+      fok_sum       <= fok_sum_n;
+      fok_level_sum <= fok_level_sum_n;
+      fok_same_firm <= fok_same_firm_n;
+      fok_row       <= fok_row_n;
+      fok_covered   <= fok_covered_n;
+      fok_cover     <= fok_cover_n;
+      fok_mask      <= fok_mask_n;
+      fok_part      <= fok_part_n;
+      fok_pair      <= fok_pair_n;
+      fok_entry     <= fok_entry_n;
+      fok_quad      <= fok_quad_n;
+    end
+  end
+
+endmodule

@@ -1,0 +1,15 @@
+rtl/lane/hsm_lane_pkg.sv
+rtl/lane/hsm_store_if.sv
+rtl/lane/hsm_ladder_if.sv
+rtl/lane/hsm_sweep_if.sv
+rtl/lane/hsm_cancel_if.sv
+rtl/lane/hsm_lane_find.sv
+rtl/lane/hsm_lane_bank.sv
+rtl/lane/hsm_free_queue.sv
+rtl/lane/hsm_order_store.sv
+rtl/lane/hsm_price_ladder.sv
+rtl/lane/hsm_sweep.sv
+rtl/lane/hsm_cancel.sv
+rtl/lane/hsm_lane_book_mux.sv
+rtl/lane/hsm_matcher.sv
+rtl/lane/hsm_lane.sv
