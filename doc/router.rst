@@ -65,8 +65,8 @@ holds one message.
    Band     RAM word registered, price minus base in 33 bits
    Issue    Checks, then the order entry and one event or command per cycle
             into the output registers
-   Output   One register per stream (order, direct, each lane), held until
-            taken
+   Output   One register each for the order and direct streams, and an
+            8-entry command queue for each lane
    ======== ====================================================================
 
 The issue stage takes a new message every second cycle, so the router
@@ -170,16 +170,34 @@ carries ``last`` set except the UNCROSS commands of a walk. The
 ==============================
 
 The merger drains the direct path first and then the lanes of the entry in
-ascending order, each up to its end mark. The router writes in the same
-order. The order entry is loaded no later than the first event or command
-of its message. An event or command is loaded into its output register
-only when every other event and command register is empty or handing over
-in the same cycle, so at most one source is offered at any time and each
-source has been given its end mark before the next one starts. Writing two
-sources of one message piecewise would deadlock, because the merger waits
-for the end mark of one source while the router waits for room on another.
+ascending order, each up to its end mark. The issue stage loads events and
+commands in the same order, one a cycle, and every source of a message gets
+its end mark before the next source starts. The order entry is loaded no
+later than the first event or command of its message. An item waits only
+for room in its own output, the direct register or the queue of its lane.
+Items already loaded for other sources drain on their own, so a message for
+an idle lane is not held behind a command that waits for a busy one.
+
+The drain order is what keeps the router and the merger free of deadlock.
+When the issue stage waits on an item, every item before it in drain order
+is already in an output register or queue. The merger works on the oldest
+source that has not ended. If that source is the one the item waits for, the
+merger empties it and room appears. Otherwise all of the merger's current
+source has been loaded, and everything ahead of it in the lane's path
+belongs to sources the merger has already finished, so that lane makes
+progress and the merger moves on. Writing two sources of one message
+piecewise would break this, because the merger would wait for the end mark
+of one source while the router waits for room on another.
 
 Every output holds its valid and data until ready. Nothing is dropped.
+
+The lane queues are 8 entries deep. A lane takes about four cycles for a
+command that does not cross and two more for each fill, so a run of
+messages for one instrument fills its lane's command FIFO within a few
+messages. With 8 entries the router never held a release in the
+top-level throughput test (uniform instruments over four lanes, 20%
+crossing, no output backpressure), whereas the single output register held
+releases in about 1% of the cycles once the merger was fast enough.
 
 7 All-Instruments Walk
 ======================
@@ -229,8 +247,11 @@ of the release handshake. A model written from the rules above predicts
 every order entry, direct event and lane command, which are compared field
 by field, together with the lane table-copy writes and the order in which
 the items leave. A bound checker (``hsm_router_chk``) asserts output
-stability, one offered source at a time, one order entry per message in
-release order and a closed source for every entry. The following table
+stability, items loaded in drain order with each source closed before the
+next one starts, one order entry per message in release order and a closed
+source for every entry. The testbench checks the drain order as the issue
+stage loads each item, because transfers of different sources may pass one
+another at the ports. The following table
 gives the tests.
 
 .. table:: Router tests

@@ -24,6 +24,10 @@ module hsm_router
 
   localparam int INPUT_DEPTH = 2;
   localparam int INPUT_COUNT_W = $clog2(INPUT_DEPTH + 1);
+
+  // Each lane gets a command queue of its own, so a message for a busy lane
+  // does not hold messages for the others while it waits.
+  localparam int LANE_QUEUE_DEPTH = 8;
   localparam logic [MAX_LANES-1:0] LANES_PRESENT = MAX_LANES'((1 << NUM_LANES) - 1);
 
   if (NUM_LANES < 1 || NUM_LANES > MAX_LANES || LANE_INSTRUMENTS > MAX_LANE_INSTR) begin : g_bad_size
@@ -166,6 +170,7 @@ module hsm_router
   logic         [      NUM_LANES-1:0]      lane_valid_q;
   lane_cmd_t    [      NUM_LANES-1:0]      lane_cmd_q;
   logic         [      NUM_LANES-1:0]      lane_ready;
+  logic         [      NUM_LANES-1:0]      lane_room;
   logic         [      NUM_LANES-1:0]      cfg_write_q;
   logic         [  LOCAL_INSTR_W-1:0]      cfg_local_q;
   logic         [        INSTR_W-1:0]      cfg_instrument_q;
@@ -486,6 +491,7 @@ module hsm_router
             plan_cmd.level              = add_level;
             plan_cmd.quantity           = msg.quantity;
             plan_cmd.display            = msg.display;
+            plan_cmd.order_id           = msg_order_id;
           end
         end
 
@@ -633,17 +639,17 @@ module hsm_router
   // Issue sequencing
   // --------------------------------------------------------------------------
 
-  // A source register is loaded only when every other one is empty or
-  // handing over, so a source always gets its end mark before the next one
-  // starts. Interleaved sources deadlock against the merger. Items follow
-  // their order entry, never lead it.
+  // Items leave in the merger's drain order, each source closed by its end
+  // mark before the next one starts, and the issue stage waits only on the
+  // register of the item it holds. Interleaved sources deadlock against the
+  // merger. Items follow their order entry, never lead it.
   assign order_free  = !order_valid_q || order.ready;
   assign direct_free = !direct_valid_q || direct.ready;
 
   always_comb begin
     lane_free = '1;
     for (int l = 0; l < NUM_LANES; l++) begin
-      lane_free[l] = !lane_valid_q[l] || lane_ready[l];
+      lane_free[l] = lane_room[l];
     end
   end
 
@@ -684,9 +690,9 @@ module hsm_router
 
     if (issue_valid && !plan_walk) begin
       if (direct_left) begin
-        load_direct = all_free && (sent_order || load_order);
+        load_direct = direct_free && (sent_order || load_order);
       end else if (lanes_left != '0) begin
-        load_lane = all_free && (sent_order || load_order);
+        load_lane = lane_free[next_lane] && (sent_order || load_order);
         if (plan_special && (next_lane == plan_special_lane)) begin
           next_cmd = plan_special_cmd;
         end
@@ -812,19 +818,22 @@ module hsm_router
     assign load_here     = load_lane && (load_lane_index == LANE_W'(l));
     assign lane_ready[l] = lanes[l].ready;
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        lane_valid_q[l] <= 1'b0;
-      end else if (load_here || lanes[l].ready) begin
-        lane_valid_q[l] <= load_here;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (load_here) begin
-        lane_cmd_q[l] <= next_cmd;
-      end
-    end
+    /* verilator lint_off PINCONNECTEMPTY */
+    hsm_fifo_flop #(
+        .WIDTH(LANE_CMD_W),
+        .DEPTH(LANE_QUEUE_DEPTH)
+    ) u_lane_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (load_here),
+        .in_ready (lane_room[l]),
+        .in_data  (next_cmd),
+        .out_valid(lane_valid_q[l]),
+        .out_ready(lane_ready[l]),
+        .out_data (lane_cmd_q[l]),
+        .count    ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
 
     assign lanes[l].valid          = lane_valid_q[l];
     assign lanes[l].cmd            = lane_cmd_q[l];

@@ -20,6 +20,10 @@ bind hsm_router hsm_router_chk #(
     .lane_valid  (lane_valid_q),
     .lane_ready  (lane_ready),
     .lane_cmd    (lane_cmd_q),
+    .item_load   (load_direct || load_lane),
+    .item_seq    (issue_msg.seq),
+    .item_source (load_direct ? '0 : {1'b0, load_lane_index} + 1'b1),
+    .item_last   (load_direct ? next_event.last : next_cmd.last),
     .table_req   (instr_table.req),
     .table_ack   (instr_table.ack),
     .router_idle (cfg.router_idle)

@@ -22,6 +22,10 @@ module hsm_router_chk
     input logic         [NUM_LANES-1:0] lane_valid,
     input logic         [NUM_LANES-1:0] lane_ready,
     input lane_cmd_t    [NUM_LANES-1:0] lane_cmd,
+    input logic                         item_load,
+    input logic         [    SEQ_W-1:0] item_seq,
+    input logic         [     LANE_W:0] item_source,
+    input logic                         item_last,
     input logic                         table_req,
     input logic                         table_ack,
     input logic                         router_idle
@@ -64,11 +68,40 @@ module hsm_router_chk
   assert property (@(posedge clk) disable iff (!rst_n) table_ack |-> table_req)
   else $error("table acknowledge without a request");
 
-  // One source offers at a time, so each source is closed before the next
-  // one starts
-  a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({direct_valid, lane_valid}))
-  else $error("two router sources offered at once");
+  // ==========================================================================
+  // Drain order of loaded items
+  // ==========================================================================
+
+  // Sequence numbers are compared for equality only, because a new
+  // sequence base may lower them without a reset.
+  logic             item_seen;
+  logic [SEQ_W-1:0] item_seq_q;
+  logic [ LANE_W:0] item_source_q;
+  logic             item_closed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      item_seen     <= 1'b0;
+      item_closed_q <= 1'b1;
+    end else if (item_load) begin
+      item_seen     <= 1'b1;
+      item_seq_q    <= item_seq;
+      item_source_q <= item_source;
+      item_closed_q <= item_last;
+    end
+  end
+
+  a_source_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item_load && item_seen && !item_closed_q |->
+      (item_seq == item_seq_q) && (item_source == item_source_q))
+  else $error("router source left open before another one started");
+
+  a_drain_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item_load && item_seen && item_closed_q && (item_seq == item_seq_q) |->
+      item_source > item_source_q)
+  else $error("router sources of one message out of drain order");
 
   // ==========================================================================
   // One order entry per message, in release order

@@ -101,6 +101,8 @@ module tb_router
   int                                 expect_lane_tag  [      NUM_LANES] [$];
   int                                 message_count;
   int                                 last_tag;
+  int                                 direct_loaded;
+  int                                 lane_loaded      [      NUM_LANES];
 
   // Cfg forwarding expectations: lane, local, instrument, base
   logic         [               63:0] expect_cfg       [              $];
@@ -247,6 +249,7 @@ module tb_router
         cmd.level               = m.market ? (m.side ? 8'd0 : 8'd255) : offset[7:0];
         cmd.quantity            = m.quantity;
         cmd.display             = m.display;
+        cmd.order_id            = m.order_id[ORDER_ID_W-1:0];
         entry.lanes[table_lane] = 1'b1;
         push_cmd(table_lane, cmd);
       end
@@ -587,17 +590,41 @@ module tb_router
   // Monitors
   // ==========================================================================
 
+  // Items are checked in drain order as the issue stage loads them. Lane
+  // commands wait in queues of their own, so transfers of different sources
+  // may pass one another at the ports.
   function automatic void check_tag(int tag, string what);
     if (tag < last_tag) begin
-      $error("%s out of drain order (tag %0d after %0d)", what, tag, last_tag);
+      $error("%s loaded out of drain order (tag %0d after %0d)", what, tag, last_tag);
       errors++;
     end
     last_tag = tag;
   endfunction
 
+  function automatic void note_loads();
+    if (u_dut.load_direct) begin
+      if (direct_loaded < expect_direct_tag.size()) begin
+        check_tag(expect_direct_tag[direct_loaded], "direct event");
+      end
+      direct_loaded++;
+    end
+    if (u_dut.load_lane) begin
+      int l;
+      l = int'(u_dut.load_lane_index);
+      if (lane_loaded[l] < expect_lane_tag[l].size()) begin
+        check_tag(expect_lane_tag[l][lane_loaded[l]], $sformatf("lane %0d command", l));
+      end
+      lane_loaded[l]++;
+    end
+  endfunction
+
   always @(posedge clk) begin
     cycle++;
-    if (rst_n) begin
+    if (!rst_n) begin
+      direct_loaded = 0;
+      for (int l = 0; l < NUM_LANES; l++) lane_loaded[l] = 0;
+    end else begin
+      note_loads();
       if (order.valid && order.ready) begin
         last_progress = cycle;
         if (expect_order.size() == 0) begin
@@ -627,7 +654,8 @@ module tb_router
         end else begin
           event_t want;
           want = expect_direct.pop_front();
-          check_tag(expect_direct_tag.pop_front(), "direct event");
+          void'(expect_direct_tag.pop_front());
+          direct_loaded--;
           if (direct.evt !== want) begin
             $error("direct event %p, expected %p", direct.evt, want);
             errors++;
@@ -644,7 +672,8 @@ module tb_router
           end else begin
             lane_cmd_t want;
             want = expect_lane[l].pop_front();
-            check_tag(expect_lane_tag[l].pop_front(), $sformatf("lane %0d command", l));
+            void'(expect_lane_tag[l].pop_front());
+            lane_loaded[l]--;
             if (lane_cmd[l] !== want) begin
               $error("lane %0d command %p, expected %p", l, lane_cmd[l], want);
               errors++;
