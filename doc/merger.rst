@@ -14,8 +14,8 @@ pops one entry at a time and drains each named source up to that source's
 end mark before it moves on.
 
 The datapath has five stages. Incoming entries and events are queued in the
-order FIFO and in one event FIFO per source. The drain selector takes one
-event per cycle from the source being drained. A report queue and a
+order FIFO and in one event FIFO per source. The drain selector takes up
+to two events per cycle from the source being drained. A report queue and a
 market-data queue then decouple the two channels, so a fill that needs two
 report beats does not hold up the market-data channel. Each channel forms
 its beat, numbers it and places it in a two-entry output buffer that drives
@@ -62,6 +62,13 @@ next entry is loaded in the same cycle, so consecutive messages follow
 without a gap. A source not in the pending set is never read, even when its
 FIFO holds events of later messages. A lane left out of a broadcast mask is
 therefore simply skipped.
+
+The selector takes the two oldest events of the drained source together
+when the first is not an end mark and both channel queues have room for
+what the pair adds to them. A pair therefore never spans two sources or two
+messages, and the older event always enters its channel queue first. One
+event per cycle is not enough, because a message gives about 2.3 events on
+average at 20% crossing and a message arrives every second cycle.
 
 An event of kind ``EVT_NONE`` is taken like any other event and gives no
 beat. Event kinds above ``EVT_REFERENCE`` are treated as ``EVT_NONE``, and
@@ -153,8 +160,8 @@ Every input is ready while its FIFO has room, and ``ready`` is low while
 drain selector, because both channel queues and both output buffers
 report their room from registered counts.
 
-With no backpressure, the merger moves one event per cycle, one report
-beat per cycle and one market-data beat per cycle. A fill takes two report
+With no backpressure, the merger moves up to two events per cycle, one
+report beat per cycle and one market-data beat per cycle. A fill takes two report
 cycles. The market-data channel keeps running while the report channel
 expands a fill, until the report queue is full. The event FIFO of a source
 that is not being drained fills up and then holds its producer. That
@@ -190,14 +197,19 @@ are placed in RAM through the RAM wrappers, and smaller ones are flops.
    Queue                  Entries Bits  Implementation
    ====================== ======= ===== =========================
    Order FIFO             258     70    ``hsm_fifo_ram``, 256 in RAM
-   Event FIFO per source  16      243   ``hsm_fifo_flop``
-   Report queue           2       289   ``hsm_fifo_flop``
-   Market-data queue      2       146   ``hsm_fifo_flop``
+   Event FIFO per source  16      243   ``hsm_out_merger_fifo``
+   Report queue           4       289   ``hsm_out_merger_fifo``
+   Market-data queue      4       146   ``hsm_out_merger_fifo``
    Output buffer, each    2       256   ``hsm_fifo_flop``
    ====================== ======= ===== =========================
 
 The report queue keeps only the event fields that report beats use. The
 market-data queue holds the update already reduced to its fields.
+``hsm_out_merger_fifo`` is a flop FIFO with a power-of-two depth that shows
+its two oldest entries and can take or give two entries in a cycle. Its
+room flags come from the registered count, so a pop never frees room in the
+same cycle. Both channel queues hold four entries so that a pair can enter
+while two items still wait.
 
 8. Status and counters
 ======================
@@ -255,6 +267,8 @@ following table gives its properties.
                                 finished
    ``a_mask_in_range``          no entry names a lane that is not built
    ``a_single_pop``             at most one source is read per cycle
+   ``a_pair_in_one_source``     a second event is taken only beside a first one
+                                that is not an end mark
    ``a_pop_drained_source``     a source is read only while it is drained
    ``a_known_kind``             every event taken has a defined kind
    ``a_one_last_per_source``    a source gives one end mark per entry
@@ -264,6 +278,12 @@ following table gives its properties.
 
 Note that ``a_entry_seq_increasing`` fails if software loads a lower
 ``SEQ_BASE`` without a reset in between.
+
+The checker ``hsm_out_merger_fifo_chk`` is bound into every
+``hsm_out_merger_fifo``. It holds that the count stays within the depth,
+that no write exceeds the room and no read exceeds the count, that a second
+entry moves only with the first, and that the head is stable while it is
+not read.
 
 11. Message ordering model
 ==========================
@@ -432,6 +452,11 @@ The following table gives the result.
                           pop
    RAM macros             4 register files of 128 x 64 (order FIFO)
    ====================== ==================================================
+
+These figures were taken with one event taken per cycle and two-entry
+channel queues, before the paired drain was added. The second read port of
+each event FIFO adds a 16:1 selection of 243 bits per source, and the pair
+decision lengthens the path from the event FIFO heads to the pops.
 
 Most registers are the five event FIFOs (19,440 bits). They stay in flops
 because each is just under 4,096 bits. A 128-entry FIFO in RAM would hold

@@ -28,6 +28,8 @@ module hsm_out_merger
   localparam int EVENT_FIFO_DEPTH = 16;
   localparam int EVENT_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1);
   localparam int ORDER_COUNT_W = $clog2(ORDER_FIFO_DEPTH + 3);
+  localparam int CHANNEL_DEPTH = 4;
+  localparam int CHANNEL_COUNT_W = $clog2(CHANNEL_DEPTH + 1);
   localparam int QUEUE_DEPTH = 2;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
@@ -95,6 +97,58 @@ module hsm_out_merger
     endcase
   endfunction
 
+  // Each item keeps only the event fields its beats use
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic report_item_t to_report_item(event_t evt, logic [SEQ_W-1:0] seq, logic late);
+    report_item_t item;
+    item                 = '0;
+    item.seq             = seq;
+    item.late            = late;
+    item.kind            = evt.kind;
+    item.reason          = evt.reason;
+    item.side            = evt.side;
+    item.instrument      = evt.instrument;
+    item.session         = evt.session;
+    item.order_id        = evt.order_id;
+    item.quantity        = evt.quantity[QTY_W-1:0];
+    item.leaves          = evt.leaves;
+    item.price           = evt.price;
+    item.client_id       = evt.client_id;
+    item.contra_session  = evt.contra_session;
+    item.contra_order_id = evt.contra_order_id;
+    item.contra_leaves   = evt.contra_leaves;
+    return item;
+  endfunction
+
+  function automatic md_item_t to_md_item(event_t evt, logic [SEQ_W-1:0] seq, logic late);
+    md_item_t item;
+    item            = '0;
+    item.seq        = seq;
+    item.late       = late;
+    item.md_type    = md_type(evt.kind);
+    item.instrument = evt.instrument;
+    case (evt.kind)
+      EVT_FILL, EVT_LEVEL: begin
+        item.side     = evt.side;
+        item.price    = evt.price;
+        item.quantity = evt.quantity;
+      end
+      EVT_AUCTION: begin
+        item.price    = evt.price;
+        item.quantity = evt.quantity;
+      end
+      EVT_REFERENCE: begin
+        item.price = evt.price;
+      end
+      EVT_PHASE: begin
+        item.phase = evt.phase;
+      end
+      default: ;
+    endcase
+    return item;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ==========================================================================
   // Order FIFO
   // ==========================================================================
@@ -128,47 +182,52 @@ module hsm_out_merger
   // Event FIFOs, one per source
   // ==========================================================================
 
-  logic                       source_in_ready[NUM_SOURCES];
-  logic                       head_valid     [NUM_SOURCES];
-  logic                       head_pop       [NUM_SOURCES];
-  event_t                     head_evt       [NUM_SOURCES];
-  logic   [EVENT_COUNT_W-1:0] source_count   [NUM_SOURCES];
+  logic                       source_room [NUM_SOURCES];
+  logic                       source_push [NUM_SOURCES];
+  event_t                     source_in   [NUM_SOURCES];
+  logic                       head_valid  [NUM_SOURCES];
+  logic                       second_valid[NUM_SOURCES];
+  logic                       head_pop    [NUM_SOURCES];
+  logic                       second_pop  [NUM_SOURCES];
+  event_t                     head_evt    [NUM_SOURCES];
+  event_t                     second_evt  [NUM_SOURCES];
+  logic   [EVENT_COUNT_W-1:0] source_count[NUM_SOURCES];
 
-  hsm_fifo_flop #(
-      .WIDTH(EVENT_W),
-      .DEPTH(EVENT_FIFO_DEPTH)
-  ) u_direct_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (direct.valid),
-      .in_ready (source_in_ready[0]),
-      .in_data  (direct.evt),
-      .out_valid(head_valid[0]),
-      .out_ready(head_pop[0]),
-      .out_data (head_evt[0]),
-      .count    (source_count[0])
-  );
-
-  assign direct.ready = rst_n && source_in_ready[0];
+  assign direct.ready   = rst_n && source_room[0];
+  assign source_push[0] = direct.valid && direct.ready;
+  assign source_in[0]   = direct.evt;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    assign lanes[l].ready   = rst_n && source_room[l+1];
+    assign source_push[l+1] = lanes[l].valid && lanes[l].ready;
+    assign source_in[l+1]   = lanes[l].evt;
+  end
 
-    hsm_fifo_flop #(
+  // The drain reads the two oldest events of a source
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    hsm_out_merger_fifo #(
         .WIDTH(EVENT_W),
         .DEPTH(EVENT_FIFO_DEPTH)
-    ) u_lane_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (lanes[l].valid),
-        .in_ready (source_in_ready[l+1]),
-        .in_data  (lanes[l].evt),
-        .out_valid(head_valid[l+1]),
-        .out_ready(head_pop[l+1]),
-        .out_data (head_evt[l+1]),
-        .count    (source_count[l+1])
+    ) u_event_fifo (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .push_first  (source_push[s]),
+        .push_second (1'b0),
+        .in_first    (source_in[s]),
+        .in_second   ('0),
+        .room_one    (source_room[s]),
+        .room_two    (),
+        .valid_first (head_valid[s]),
+        .valid_second(second_valid[s]),
+        .out_first   (head_evt[s]),
+        .out_second  (second_evt[s]),
+        .pop_first   (head_pop[s]),
+        .pop_second  (second_pop[s]),
+        .count       (source_count[s])
     );
-
-    assign lanes[l].ready = rst_n && source_in_ready[l+1];
+    /* verilator lint_on PINCONNECTEMPTY */
 
   end
 
@@ -188,8 +247,14 @@ module hsm_out_merger
   logic                     take;
   event_t                   take_evt;
   logic                     take_valid;
-  logic   [            3:0] take_report_type;
-  logic   [            3:0] take_md_type;
+  logic                     take_report;
+  logic                     take_md;
+  logic                     take_second;
+  event_t                   next_evt;
+  logic                     next_valid;
+  logic                     next_report;
+  logic                     next_md;
+  logic                     take_last;
 
   // Lowest pending source
   always_comb begin
@@ -207,7 +272,7 @@ module hsm_out_merger
   // An entry with no source left finishes without a take, so a malformed
   // entry cannot stall the drain.
   assign entry_finish  = entry_valid &&
-      ((take && take_evt.last && (pending_after == '0)) || (entry_pending == '0));
+      ((take && take_last && (pending_after == '0)) || (entry_pending == '0));
   assign entry_load = order_out_valid && (!entry_valid || entry_finish);
   assign order_pop = entry_load;
 
@@ -221,7 +286,7 @@ module hsm_out_merger
       end
       if (entry_load) begin
         entry_pending <= head_sources;
-      end else if (take && take_evt.last) begin
+      end else if (take && take_last) begin
         entry_pending <= pending_after;
       end
     end
@@ -238,125 +303,122 @@ module hsm_out_merger
   // Event selection
   // ==========================================================================
 
-  logic report_queue_ready;
-  logic md_queue_ready;
+  logic report_room_one;
+  logic report_room_two;
+  logic md_room_one;
+  logic md_room_two;
 
   always_comb begin
     take_evt   = '0;
     take_valid = 1'b0;
+    next_evt   = '0;
+    next_valid = 1'b0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
       take_evt   = take_evt | (drain_select[s] ? head_evt[s] : '0);
       take_valid = take_valid | (drain_select[s] && head_valid[s]);
+      next_evt   = next_evt | (drain_select[s] ? second_evt[s] : '0);
+      next_valid = next_valid | (drain_select[s] && second_valid[s]);
     end
   end
 
-  assign take_report_type = report_type(take_evt.kind);
-  assign take_md_type = md_type(take_evt.kind);
+  assign take_report = report_type(take_evt.kind) != NO_BEAT;
+  assign take_md = md_type(take_evt.kind) != NO_BEAT;
+  assign next_report = report_type(next_evt.kind) != NO_BEAT;
+  assign next_md = md_type(next_evt.kind) != NO_BEAT;
 
   // Events with no output (NONE end marks) are taken like the others
-  assign take = entry_valid && take_valid &&
-      (report_queue_ready || (take_report_type == NO_BEAT)) &&
-      (md_queue_ready || (take_md_type == NO_BEAT));
+  assign take = entry_valid && take_valid && (report_room_one || !take_report) &&
+      (md_room_one || !take_md);
+
+  // A second event of the same source goes along when the first is not its
+  // end mark and both channel queues have room for the pair. One event a
+  // cycle falls short of the mean of about 2.3 events a message.
+  assign take_second = take && !take_evt.last && next_valid &&
+      ((take_report && next_report) ? report_room_two : (report_room_one || !next_report)) &&
+      ((take_md && next_md) ? md_room_two : (md_room_one || !next_md));
+
+  assign take_last = take_second ? next_evt.last : take_evt.last;
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_pop
-    assign head_pop[s] = take && drain_select[s];
+    assign head_pop[s]   = take && drain_select[s];
+    assign second_pop[s] = take_second && drain_select[s];
   end
 
   // ==========================================================================
   // Channel queues
   // ==========================================================================
 
-  report_item_t                     report_in_item;
-  report_item_t                     report_item;
-  logic                             report_push;
-  logic                             report_item_valid;
-  logic                             report_item_pop;
-  logic         [QUEUE_COUNT_W-1:0] report_queue_count;
-  md_item_t                         md_in_item;
-  md_item_t                         md_item;
-  logic                             md_push;
-  logic                             md_item_valid;
-  logic                             md_item_pop;
-  logic         [QUEUE_COUNT_W-1:0] md_queue_count;
+  report_item_t                       report_in_first;
+  report_item_t                       report_in_second;
+  report_item_t                       report_item;
+  logic                               report_push_first;
+  logic                               report_push_second;
+  logic                               report_item_valid;
+  logic                               report_item_pop;
+  logic         [CHANNEL_COUNT_W-1:0] report_queue_count;
+  md_item_t                           md_in_first;
+  md_item_t                           md_in_second;
+  md_item_t                           md_item;
+  logic                               md_push_first;
+  logic                               md_push_second;
+  logic                               md_item_valid;
+  logic                               md_item_pop;
+  logic         [CHANNEL_COUNT_W-1:0] md_queue_count;
 
-  assign report_push = take && (take_report_type != NO_BEAT);
-  assign md_push     = take && (take_md_type != NO_BEAT);
+  // The older event of a pair takes the first queue entry
+  assign report_push_first = (take && take_report) || (take_second && next_report);
+  assign report_push_second = take && take_report && take_second && next_report;
+  assign report_in_first = to_report_item(take_report ? take_evt : next_evt, entry_seq, entry_late);
+  assign report_in_second = to_report_item(next_evt, entry_seq, entry_late);
 
-  always_comb begin
-    report_in_item                 = '0;
-    report_in_item.seq             = entry_seq;
-    report_in_item.late            = entry_late;
-    report_in_item.kind            = take_evt.kind;
-    report_in_item.reason          = take_evt.reason;
-    report_in_item.side            = take_evt.side;
-    report_in_item.instrument      = take_evt.instrument;
-    report_in_item.session         = take_evt.session;
-    report_in_item.order_id        = take_evt.order_id;
-    report_in_item.quantity        = take_evt.quantity[QTY_W-1:0];
-    report_in_item.leaves          = take_evt.leaves;
-    report_in_item.price           = take_evt.price;
-    report_in_item.client_id       = take_evt.client_id;
-    report_in_item.contra_session  = take_evt.contra_session;
-    report_in_item.contra_order_id = take_evt.contra_order_id;
-    report_in_item.contra_leaves   = take_evt.contra_leaves;
-  end
+  assign md_push_first = (take && take_md) || (take_second && next_md);
+  assign md_push_second = take && take_md && take_second && next_md;
+  assign md_in_first = to_md_item(take_md ? take_evt : next_evt, entry_seq, entry_late);
+  assign md_in_second = to_md_item(next_evt, entry_seq, entry_late);
 
-  // Market-data beats are reduced to their fields here
-  always_comb begin
-    md_in_item            = '0;
-    md_in_item.seq        = entry_seq;
-    md_in_item.late       = entry_late;
-    md_in_item.md_type    = take_md_type;
-    md_in_item.instrument = take_evt.instrument;
-    case (take_evt.kind)
-      EVT_FILL, EVT_LEVEL: begin
-        md_in_item.side     = take_evt.side;
-        md_in_item.price    = take_evt.price;
-        md_in_item.quantity = take_evt.quantity;
-      end
-      EVT_AUCTION: begin
-        md_in_item.price    = take_evt.price;
-        md_in_item.quantity = take_evt.quantity;
-      end
-      EVT_REFERENCE: begin
-        md_in_item.price = take_evt.price;
-      end
-      EVT_PHASE: begin
-        md_in_item.phase = take_evt.phase;
-      end
-      default: ;
-    endcase
-  end
-
-  hsm_fifo_flop #(
+  /* verilator lint_off PINCONNECTEMPTY */
+  hsm_out_merger_fifo #(
       .WIDTH(REPORT_ITEM_W),
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(CHANNEL_DEPTH)
   ) u_report_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (report_push),
-      .in_ready (report_queue_ready),
-      .in_data  (report_in_item),
-      .out_valid(report_item_valid),
-      .out_ready(report_item_pop),
-      .out_data (report_item),
-      .count    (report_queue_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_first  (report_push_first),
+      .push_second (report_push_second),
+      .in_first    (report_in_first),
+      .in_second   (report_in_second),
+      .room_one    (report_room_one),
+      .room_two    (report_room_two),
+      .valid_first (report_item_valid),
+      .valid_second(),
+      .out_first   (report_item),
+      .out_second  (),
+      .pop_first   (report_item_pop),
+      .pop_second  (1'b0),
+      .count       (report_queue_count)
   );
 
-  hsm_fifo_flop #(
+  hsm_out_merger_fifo #(
       .WIDTH(MD_ITEM_W),
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(CHANNEL_DEPTH)
   ) u_md_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (md_push),
-      .in_ready (md_queue_ready),
-      .in_data  (md_in_item),
-      .out_valid(md_item_valid),
-      .out_ready(md_item_pop),
-      .out_data (md_item),
-      .count    (md_queue_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_first  (md_push_first),
+      .push_second (md_push_second),
+      .in_first    (md_in_first),
+      .in_second   (md_in_second),
+      .room_one    (md_room_one),
+      .room_two    (md_room_two),
+      .valid_first (md_item_valid),
+      .valid_second(),
+      .out_first   (md_item),
+      .out_second  (),
+      .pop_first   (md_item_pop),
+      .pop_second  (1'b0),
+      .count       (md_queue_count)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
   // Report beats

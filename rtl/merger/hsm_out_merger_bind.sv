@@ -1,5 +1,5 @@
 // ============================================================================
-// hsm_out_merger_bind.sv : checker bind of the output merger
+// hsm_out_merger_bind.sv : checker binds of the output merger
 // ============================================================================
 
 bind hsm_out_merger hsm_out_merger_chk #(
@@ -22,5 +22,24 @@ bind hsm_out_merger hsm_out_merger_chk #(
     .entry_finish (entry_finish),
     .take         (take),
     .take_evt     (take_evt),
+    .take_second  (take_second),
+    .next_evt     (next_evt),
     .head_pop     (head_pop)
+);
+
+bind hsm_out_merger_fifo hsm_out_merger_fifo_chk #(
+    .WIDTH  (WIDTH),
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push_first  (push_first),
+    .push_second (push_second),
+    .valid_first (valid_first),
+    .valid_second(valid_second),
+    .pop_first   (pop_first),
+    .pop_second  (pop_second),
+    .out_first   (out_first),
+    .count       (count)
 );

@@ -26,6 +26,8 @@ module hsm_out_merger_chk
     input logic                       entry_finish,
     input logic                       take,
     input event_t                     take_evt,
+    input logic                       take_second,
+    input event_t                     next_evt,
     input logic                       head_pop     [NUM_LANES+1]
 );
 
@@ -41,10 +43,12 @@ module hsm_out_merger_chk
   logic         [NUM_SOURCES-1:0] lasts_taken;
   logic         [NUM_SOURCES-1:0] lasts_now;
   logic         [NUM_SOURCES-1:0] pops;
+  logic                           take_last;
 
   assign report_beat = report_data;
   assign md_beat     = md_data;
-  assign lasts_now   = (take && take_evt.last) ? drain_select : '0;
+  assign take_last   = take_second ? next_evt.last : take_evt.last;
+  assign lasts_now   = (take && take_last) ? drain_select : '0;
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_pops
     assign pops[s] = head_pop[s];
@@ -78,7 +82,7 @@ module hsm_out_merger_chk
         last_entry_seq <= order_head.seq;
         entry_sources  <= {order_head.lanes[NUM_LANES-1:0], order_head.direct};
         lasts_taken    <= '0;
-      end else if (take && take_evt.last) begin
+      end else if (take && take_last) begin
         lasts_taken <= lasts_taken | lasts_now;
       end
     end
@@ -148,12 +152,18 @@ module hsm_out_merger_chk
   end
 
   a_known_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> take_evt.kind <= EVT_REFERENCE)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (take |-> take_evt.kind <= EVT_REFERENCE) and
+      (take_second |-> next_evt.kind <= EVT_REFERENCE))
   else $error("event of unknown kind taken");
+
+  a_pair_in_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) take_second |-> take && !take_evt.last)
+  else $error("second event taken past an end mark");
 
   a_one_last_per_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take && take_evt.last |-> (lasts_taken & drain_select) == '0)
+      take && take_last |-> (lasts_taken & drain_select) == '0)
   else $error("second end mark from one source for one entry");
 
   a_every_source_ends :
@@ -163,7 +173,7 @@ module hsm_out_merger_chk
 
   a_known_controls :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {report_ready, md_ready, entry_load, take}
+      {report_ready, md_ready, entry_load, take, take_second}
   ))
   else $error("merger handshake unknown");
 

@@ -1,2 +1,3 @@
 rtl/merger/hsm_out_merger_count.sv
+rtl/merger/hsm_out_merger_fifo.sv
 rtl/merger/hsm_out_merger.sv
