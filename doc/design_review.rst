@@ -1,0 +1,190 @@
+==========================================
+Hongshui-ME Matching Engine: Design Review
+==========================================
+
+.. sectnum::
+
+Review of the Plan
+==================
+
+The architecture plan was reviewed before design work by reviewers who had
+only the requirements and the plan. Each finding is a concrete case worked
+through the plan. The following table gives each finding, its severity, the
+fix now in the design, and the test or run that covers it.
+
+.. list-table:: Findings on the plan
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Keys compared as 32-bit wrap-around differences flip after a port is
+       silent for over 2.1 s or a stall passes 2^32 ns, so messages are
+       released early or flagged late wrongly.
+     - high
+     - Exact 64-bit keys, with high and low halves compared in parallel.
+     - ``seq_time_jumps`` (silence past 2^31 ns, stall across 2^32 ns), ``make model-release``
+   * - R2
+     - An all-instruments change to OPEN feeds the lanes piecewise. One lane's
+       FIFOs fill while the merger waits for another lane's end mark, which
+       the router has not written, and the engine hangs.
+     - high
+     - The router writes each message's commands in drain order, one source
+       complete with its end mark before the next.
+     - ``router_walk``, ``router_walk_seed2``, ``merger_directed``, ``make model-order`` (the piecewise router deadlocks there)
+   * - R3
+     - A disabled lane never answers a broadcast, and a port disabled with
+       queued messages cannot pop its winner or reorders them.
+     - high
+     - Lane enables change only while stopped, and broadcasts carry a mask of
+       enabled lanes. A port disable takes effect once its queue is empty.
+       Re-enable raises the watermark to the frontier and holds horizon
+       releases for the pipeline depth.
+     - ``seq_reenable``, ``seq_cex_reenable``, ``router_mass_disabled``, ``ingress_enable``
+   * - R4
+     - One of eight outstanding bursts fails. The committed pointer counts
+       past it, and a second failing burst whose buffer was freed loses 16
+       records.
+     - high
+     - Buffers are freed only on OKAY. Failed bursts are marked and retried in
+       order, and the committed pointer stops at the first failed burst.
+     - ``journal_error_two``, ``journal_error_random_s1``, ``top_journal_error_retry``
+   * - R5
+     - Last-in reuse lets IOC churn cycle one slot through 256 generations,
+       so a stale cancel hits a new order with the same ID.
+     - medium
+     - A first-in free-slot queue, and IOC and FOK orders take a transient ID
+       with no slot.
+     - ``lane_reuse``, ``order_store_s1``, ``top_review_cancel_transient``
+   * - R6
+     - An add decoded during a cancel's RAM window took its slot before the
+       cancel freed one, so order IDs depended on command spacing.
+     - high
+     - Allocation in command order inside the add's own RAM window, with
+       forwarding from the previous command.
+     - ``lane_random_s1`` (each stream run with zero spacing and with stalls), ``top_replay``
+   * - R7
+     - A crossing replace had no STP mode or post-only flag.
+     - high
+     - The replace message carries both and applies them as an add does.
+     - ``lane_random_all_s1`` (crossing replaces with STP and post-only)
+   * - R8
+     - Late was judged against the previous release only, so a second
+       beyond-window message in a row went unflagged.
+     - medium
+     - Late means below the release frontier, the largest key released so
+       far.
+     - ``seq_late_pair``
+   * - R9
+     - PREOPEN with a crossed book, then CLOSED, then OPEN left the book
+       crossed in continuous trading.
+     - medium
+     - Every entry into OPEN from another phase runs the uncross.
+     - Not covered yet. The uncross is not built, and ``top_auction`` is a known issue.
+   * - R10
+     - An FOK with cancel-resting passed the level check, then STP removed
+       same-firm quantity and the FOK traded in part.
+     - medium
+     - A read-only walk of the resting orders follows the level check for an
+       FOK with an STP mode.
+     - ``lane_sweep``, ``lane_types``, ``top_review_fok_stp``
+   * - R11
+     - The pipelined horizon minimum held the previous winner's key, so
+       horizon releases came every six cycles.
+     - high
+     - The comparison matrix covers non-empty ports. Only empty ports'
+       watermark keys pass through the pipelined minimum.
+     - ``seq_rate`` (200 releases in 400 cycles, 16 ports, window 8,191 ns)
+   * - R12
+     - Free-list transfers between flops and RAM were outside the access
+       count.
+     - medium
+     - Free-queue words pack five entries. The access test reports
+       free-queue transfers and every other RAM beside the book RAMs.
+     - ``lane_perf``, ``lane_full_mass``, ``top_performance``
+   * - R13
+     - Cancel took 5 lane cycles and replace 9, below the hot-instrument and
+       uniform-mix rates.
+     - medium
+     - Commands issue by resource use: cancel every 4 cycles, replace every
+       6.
+     - ``lane_perf``
+   * - R14
+     - A mass cancel scanned every slot even when nothing matched.
+     - medium
+     - Each record bank jumps to its next valid slot.
+     - ``lane_mass``, ``lane_full_mass``, ``top_corner_mass_full``
+   * - R15
+     - An FOK over many levels read one level a cycle and missed the fill
+       latency.
+     - low
+     - The level RAM has four banks, so a pre-check reads four levels a
+       cycle.
+     - ``lane_perf`` (FOK first fill 14 + k/4 cycles)
+
+Second Review
+=============
+
+A second reading of the plan found the cases below. Each held for the plan.
+The following table gives each case, the rule now in the specification, and
+its test.
+
+.. list-table:: Findings of the second review
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - An FOK for 10 with cancel-both meets X 5, A 5 (own firm), Y 5. A walk
+       that skips A counts 10 and passes, but the sweep stops at A after 5.
+       With cancel-aggressor, an X iceberg of 10 showing 2 ahead of A counts
+       10, but X refreshes behind A after 2.
+     - high
+     - For cancel-aggressor and cancel-both the count stops at the first
+       same-firm order and, on its level, counts only the displayed
+       quantity ahead of it.
+     - ``top_review_fok_stp``, ``lane_types``
+   * - S2
+     - A rejected message was ordered by the port watermark, so its release
+       position and late flag depended on its arrival time inside the
+       window.
+     - high
+     - A rejected message keeps its own timestamp unless that timestamp is
+       itself invalid, and advances the watermark.
+     - ``top_review_reject_timestamp``, ``ingress_random_1``
+   * - S3
+     - An APB kill injected with the time of day raised the port watermark,
+       so orders of other sessions still in flight were rejected as behind.
+     - high
+     - The kill is injected with the current watermark as its ordering
+       timestamp and is exempt from the late flag.
+     - Not covered yet. The APB kill is not built. The rule is in the interface specification.
+   * - S4
+     - A replace carrying another instrument than its order's bypassed the
+       phase and band checks of the order's own instrument.
+     - high
+     - The router rejects a replace whose instrument is on another lane, and
+       the lane rejects one whose instrument differs from the order's.
+     - ``top_review_replace_lane``, ``router_random``, ``lane_replace``
+   * - S5
+     - At full size every 25-bit order ID names a slot, so no transient ID
+       exists and a cancel of an IOC's ID can hit a resting order.
+     - high
+     - The order ID has a transient bit. Lanes reject any cancel or replace
+       with it set.
+     - ``top_review_cancel_transient``, ``lane_basic``
+   * - S6
+     - Nothing told the journal how far software had read, so a paused
+       reader had its records overwritten with no error.
+     - high
+     - A consumer pointer register. The writer stalls before a burst would
+       overwrite an unreleased record.
+     - ``journal_consumer_stall``, ``top_review_journal_consumer``
