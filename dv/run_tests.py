@@ -45,7 +45,7 @@ class Test:
         self.origin = origin
 
 
-def parse_lists(root, lists):
+def parse_lists(root, lists=None):
     tests = {}
     errors = []
     paths = [root / name for name in lists] if lists else sorted((root / "dv").rglob("tests.list"))
