@@ -279,6 +279,32 @@ the free-slot check, so a post-only order that would cross is never
 rejected with NO_FREE_SLOT. A cancel or replace is checked for a stale ID
 first, then for ownership, then, for a replace, for the instrument.
 
+Replace of an iceberg
+---------------------
+
+A replace never changes the display quantity of an order. The shown part
+after the replace depends on whether the order keeps its place. The
+following table gives the rule, with an iceberg of display quantity 10 and
+open quantity 50 of which 3 are still shown as the example.
+
+.. table:: Shown part after a replace
+
+   ============ =========================================== ==========================
+   Case         Shown part                                  Example
+   ============ =========================================== ==========================
+   Kept place   min(shown part before the replace, new      New quantity 40 shows 3,
+                quantity)                                   new quantity 2 shows 2
+   Moved        min(display quantity, open quantity left    New quantity 40 at another
+                after its fills)                            price shows 10
+   ============ =========================================== ==========================
+
+The shown part of an order that keeps its place is not refreshed to the
+display quantity, because that would add displayed quantity ahead of the
+orders queued behind it, while an ordinary refresh goes to the tail. A
+moved order rests as a new add does. The hidden part is the open quantity
+less the shown part in both cases, and an order with display quantity 0
+shows its whole open quantity.
+
 Mass cancel and kill
 --------------------
 
@@ -292,6 +318,14 @@ again later. Each match is read again and
 cancelled with the cancel sequence, in slot order, because the cancel
 before it may have moved its links. The lane takes no other command until
 the scan has ended, so the orders of other sessions keep their places.
+
+A scan costs two cycles for each 128-slot row and one for each group of four
+slots that holds an order, plus the cancel sequence of every match. No
+event leaves the lane between matches. A scan without a match over a full
+store of 128 slots or more therefore keeps the lane silent for
+17 × ``LANE_SLOTS`` / 64 + 2 cycles (1,090 cycles at 4,096 slots), and the
+next command waits behind it. A testbench that judges the engine drained
+from quiet outputs must wait longer than that.
 
 FOK pre-check
 -------------
@@ -434,19 +468,29 @@ moving through its RAM. The following table lists the tests.
                             with same-firm orders in range, for each STP mode,
                             one short of the fillable quantity and exact
    ``lane_replace``         Kept place, moved order, crossing replace, zero
-                            quantity, mismatch, stale, post-only, STP
+                            quantity, mismatch, stale, post-only, STP, shown
+                            part of a replaced iceberg
    ``lane_types``           Post-only, iceberg refresh, FOK equal to visible
                             plus hidden and one short, FOK over eleven levels
                             of all four banks on both sides, FOK with every
                             STP mode, STP modes on adds
    ``lane_mass``            Mass cancel by session and firm on a sparse book,
                             no match, kill of a full store
+   ``lane_mass_refill*``    Store of 4,096 and 64 slots filled from the
+                            never-used counter, cancels, a mass cancel without
+                            a match and adds right behind it, which take the
+                            freed slots in order with generation 1. The scan
+                            time is checked against the four-slots-a-cycle
+                            bound
    ``lane_reset``           Four resets in mid-traffic, each followed at once
                             by new traffic
    ``lane_perf``            The figures of the performance table
    ``lane_random_*``        20,000 random commands on four instruments, with and
                             without replace, FOK, STP, iceberg, post-only and
                             mass cancel, on 256 and 64 slots
+   ``lane_random_refill*``  The random stream with every option, started on a
+                            store whose never-used slots are all taken, on
+                            4,096 and 64 slots
    ``lane_full_*``          Full size (256 instruments, 32,768 slots): kill of
                             32,768 orders with one report each, sweeps,
                             20,000 random commands

@@ -57,6 +57,7 @@ module tb_lane_core #(
   bit use_iceberg;
   bit use_post_only;
   bit use_mass;
+  bit use_prefill;
   int unsigned rng;
 
   // Instruments left in a call phase, where the book may cross
@@ -366,6 +367,13 @@ module tb_lane_small;
   tb_lane_core #(
       .SLOTS (64),
       .INSTRS(4)
+  ) u_core ();
+endmodule
+
+module tb_lane_layout;
+  tb_lane_core #(
+      .SLOTS (4096),
+      .INSTRS(64)
   ) u_core ();
 endmodule
 

@@ -232,7 +232,31 @@ task automatic test_replace();
   run(add_cmd(1, SIDE_BUY, 60, 5, 6, 3));
   run(replace_cmd(last_ack(), 1, 75, 8, 6, 3, STP_AGGRESSOR));
   expect_last(EVT_CANCELLED, CXL_STP_AGGRESSOR, "replace stopped by STP");
+
+  // Iceberg of display 10 and open 50 with 3 still shown. A kept replace
+  // leaves 3 shown, a lower one cuts it, and a moved one shows 10 again.
+  run(add_cmd(2, SIDE_SELL, 150, 50, 1, 1, TIF_REST, 10));
+  begin
+    order_id_t id = last_ack();
+    run(add_cmd(2, SIDE_BUY, 150, 7, 2, 2, TIF_IOC));
+    run(replace_cmd(id, 2, 150, 40, 1, 1));
+    expect_shown(3, "kept iceberg replace");
+    run(replace_cmd(id, 2, 150, 2, 1, 1));
+    expect_shown(2, "kept iceberg replace below the shown part");
+    run(replace_cmd(id, 2, 152, 40, 1, 1));
+    expect_shown(10, "moved iceberg replace");
+  end
 endtask
+
+// The last event is the LEVEL event of a level holding one order
+function automatic void expect_shown(int unsigned quantity, string what);
+  if (observed.size() == 0 || observed[$].kind != EVT_LEVEL || observed[$].quantity != quantity)
+  begin
+    $error("%s: level shows %0d, expected %0d", what,
+           (observed.size() != 0) ? observed[$].quantity : 0, quantity);
+    errors++;
+  end
+endfunction
 
 task automatic test_mass();
   lane_cmd_t c;
@@ -293,6 +317,65 @@ task automatic test_mass();
       errors++;
     end
   end
+endtask
+
+longint mass_busy;
+
+always @(posedge clk) begin
+  if ((u_dut.u_matcher.state != 0) && (u_dut.u_matcher.cmd.op == CMD_MASS_CANCEL)) mass_busy++;
+end
+
+// Store filled from the never-used counter, cancels, a mass cancel that
+// matches nothing, then adds that reuse the freed slots in order. The
+// commands follow each other with no drain in between.
+task automatic test_mass_refill();
+  lane_cmd_t c;
+  int unsigned freed[$];
+  int unsigned stride = (SLOTS > 97) ? 97 : 33;
+  int cancels = (SLOTS >= 128) ? 40 : 3;
+  int first;
+  for (int i = 0; i < SLOTS; i++) send(add_cmd(i % INSTRS, SIDE_BUY, 10 + i % 100, 1, 2, 2));
+  drain();
+  first = observed.size();
+  for (int i = 0; i < cancels; i++) begin
+    freed.push_back((i * stride) % SLOTS);
+    send(cancel_cmd(id_of(freed[$], 0), 2, 2));
+  end
+  c = blank_cmd();
+  c.op = CMD_MASS_CANCEL;
+  c.mass_scope = SCOPE_SESSION;
+  c.mass_target = 9;
+  c.client_id = 48'h5151;
+  send(c);
+  for (int i = 0; i <= cancels; i++) send(add_cmd(1, SIDE_SELL, 200, 1, 2, 2));
+  mass_busy = 0;
+  drain();
+  $display("mass cancel over a full store, no match: %0d cycles", mass_busy);
+  if (mass_busy == 0 || mass_busy > SLOTS / 4 + 2 * ((SLOTS + 127) / 128) + 4) begin
+    $error("mass-cancel scan of %0d slots took %0d cycles", SLOTS, mass_busy);
+    errors++;
+  end
+
+  // Two events a cancel, the end mark of the mass cancel, then an ACK and a
+  // LEVEL event for each add and the final reject
+  if (observed.size() != first + 2 * cancels + 1 + 2 * cancels + 1) begin
+    $error("%0d events after the fill, expected %0d", observed.size() - first, 4 * cancels + 2);
+    errors++;
+  end else begin
+    if (observed[first+2*cancels].kind != EVT_NONE) begin
+      $error("mass cancel with no match did not end with the end mark");
+      errors++;
+    end
+    for (int i = 0; i < cancels; i++) begin
+      event_t ack = observed[first+2*cancels+1+2*i];
+      if (ack.kind != EVT_ACK || ack.order_id != id_of(freed[i], 1)) begin
+        $error("add %0d after the mass cancel got %h, expected slot %0d generation 1", i,
+               ack.order_id, freed[i]);
+        errors++;
+      end
+    end
+  end
+  expect_last(EVT_REJECT, RSN_NO_FREE_SLOT, "store full again");
 endtask
 
 task automatic test_types();
@@ -442,6 +525,7 @@ endfunction
 
 task automatic run_random(int count, int unsigned seed);
   rng = seed | 1;
+  if (use_prefill) prefill_store();
   for (int i = 0; i < count; i++) begin
     // Generate against the model state after every earlier command
     while (pending.size() != 0) @(posedge clk);
@@ -451,6 +535,27 @@ task automatic run_random(int count, int unsigned seed);
   drain();
   check_book();
   check_conservation();
+endtask
+
+// Every slot taken from the never-used counter by resting orders away from
+// the random price range, so later slots come from the free-slot queue only
+task automatic prefill_store();
+  for (int i = 0; i < SLOTS; i++) begin
+    int unsigned instr = next_random(INSTRS);
+    bit side = next_random(2);
+    int unsigned offset = next_random(30);
+    int unsigned level = (side == SIDE_BUY) ? 60 + offset : 130 + offset;
+    int unsigned qty = 1 + next_random(40);
+    int unsigned session = 1 + next_random(6);
+    lane_cmd_t c = add_cmd(instr, side, level, qty, session, session % 3);
+    if (use_iceberg && next_random(4) == 0) c.display = QTY_W'(1 + next_random(c.quantity));
+    send(c);
+  end
+  drain();
+  if (model.never_used != SLOTS) begin
+    $error("prefill used %0d of %0d slots", model.never_used, SLOTS);
+    errors++;
+  end
 endtask
 
 // Resets in mid-traffic, each followed at once by new traffic
@@ -483,6 +588,7 @@ task automatic test_random();
   use_iceberg     = $test$plusargs("ICEBERG");
   use_post_only   = $test$plusargs("POSTONLY");
   use_mass        = $test$plusargs("MASS");
+  use_prefill     = $test$plusargs("PREFILL");
   seed            = $urandom;
 
   // Zero spacing, no backpressure
@@ -745,6 +851,7 @@ initial begin
     "replace": test_replace();
     "types":   test_types();
     "mass":    test_mass();
+    "mass_refill": test_mass_refill();
     "reset":   test_reset();
     "random":  test_random();
     "perf":    test_perf();
