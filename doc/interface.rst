@@ -447,7 +447,11 @@ with reason KILL.
 
 A mass cancel acknowledges with a mass-cancel report and then cancels every
 resting order of the target session or firm with reason MASS, lane by lane
-in ascending lane order and within a lane in ascending slot order.
+in ascending lane order and within a lane in ascending slot order. A lane
+takes no other command while it scans. The scan takes at most
+17 x LANE_SLOTS / 64 + 2 cycles, during which nothing is output when no
+order matches, plus about 4.5 cycles per cancelled order. A kill of 32,768
+orders therefore holds its lane for about 156,000 cycles (``lane_full_mass``).
 
 Matching
 ========
@@ -500,7 +504,11 @@ INSTRUMENT_MISMATCH when the order rests on another instrument than the
 message names, and the order is left unchanged.
 
 A replace with new quantity 0 is a cancel. A replace at the same price with
-a lower quantity keeps the order's place in its queue. Any other replace
+a lower quantity keeps the order's place in its queue. An iceberg keeps its
+display quantity. When it keeps its place, its shown part becomes the
+smaller of the part shown before and the new quantity, so it never gains
+shown quantity ahead of orders behind it. When it moves, it shows
+min(display, open) as a new order does. Any other replace
 moves the order to the tail of its new level with the same order ID, and
 the order matches if it now crosses. A replace that is post-only and would
 cross is rejected with POST_ONLY and the order is left unchanged.

@@ -240,6 +240,9 @@ class hsm_tb_env;
   task drain(int quiet_cycles = 400, longint limit = 2_000_000);
     longint start = sys.monitor_cb.cycle;
     int quiet = 0;
+    // A mass-cancel scan that matches nothing is silent for up to
+    // 17 x LANE_SLOTS / 64 cycles, so quiet must outlast it
+    if (quiet_cycles < config_.lane_slots / 3 + 200) quiet_cycles = config_.lane_slots / 3 + 200;
     int last_reports = -1, last_md = -1, last_bursts = -1;
     while (quiet < quiet_cycles) begin
       @(sys.monitor_cb);
