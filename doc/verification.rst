@@ -114,23 +114,20 @@ the list and is tracked as a known issue.
    top_smoke_types              Every message and report type      message, report and update types  pass
    top_smoke_rejects            Every reject reason except         reject reasons                    pass
                                 THROTTLED and NO_FREE_SLOT
-   top_random_matching_s1..s5   Use case 1, five seeds, 20%        fills per order, levels swept,    fail, reject
-                                crossing, backpressure             cancel reasons, port full         order ID
-   top_random_matching_l4       Use case 1 on four lanes           as above                          fail, reject
-                                                                                                     order ID
-   top_fair_sequencing          Use case 2, late arrivals, a port  late flags, time jump past 2^31   fail, reject
-                                silent across a 2^31 ns jump                                         order ID
-   top_replay                   Use case 3                         report, update, journal identity  fail, reject
-                                                                                                     order ID
-   top_reset_traffic            Reset in mid-traffic, first-cycle  reset under traffic               fail, reject
-                                access, random start state                                           order ID
-   top_performance              Targets 1 to 3                     printed figures                   fail, throughput
+   top_random_matching_s1..s5   Use case 1, five seeds, 20%        fills per order, levels swept,    pass
+                                crossing, backpressure             cancel reasons, port full
+   top_random_matching_l4       Use case 1 on four lanes           as above                          pass
+   top_fair_sequencing          Use case 2, late arrivals, a port  late flags, time jump past 2^31   pass
+                                silent across a 2^31 ns jump
+   top_replay                   Use case 3                         report, update, journal identity  pass
+   top_reset_traffic            Reset in mid-traffic, first-cycle  reset under traffic               pass
+                                access, random start state
+   top_performance              Targets 1 to 3                     printed figures                   pass
    top_review_reject_timestamp  Rejected message keeps its         no late flag under two orders     pass
                                 timestamp
    top_review_replace_lane      Replace naming another lane        INSTRUMENT_MISMATCH               pass
    top_review_cancel_transient  Cancel of a transient ID           UNKNOWN_ORDER                     pass
-   top_review_journal_consumer  Journal stalls at the consumer     no overwrite, no loss             fail, reject
-                                                                                                     order ID
+   top_review_journal_consumer  Journal stalls at the consumer     no overwrite, no loss             pass
    top_review_fok_stp           FOK with STP and same-firm or      FOK cancels                       pass
                                 iceberg quantity in range
    top_journal_error_retry      Two failing bursts outstanding,    JRN_STATUS, JRN_COMMIT            pass
@@ -139,7 +136,7 @@ the list and is tracked as a known issue.
                                 after reuse and after IOC churn
    top_corner_sweep             Sweep of 256 levels with STP       levels swept 256, STP_RESTING     pass
    top_corner_silent_port       A port whose heartbeats stop       time-rule releases                pass
-   top_corner_mass_refill       Empty mass cancel, then an add     free-queue allocation             fail, hang
+   top_corner_mass_refill       Empty mass cancel, then an add     free-queue allocation             pass
                                 from the free queue
    top_corner_mass_full         Mass cancel of 3,996 orders, the   MASS cancels, priority kept       pass
                                 other session keeps its place
@@ -147,12 +144,9 @@ the list and is tracked as a known issue.
    top_kill_session             Use case 5, kill                   KILL cancels                      fail, not built
    ============================ ================================== ================================= =================
 
-The throttle has no test, because its token rule is not yet specified.
-The failures marked "reject order ID" all come from one fault: a POST_ONLY
-reject of an add carries order ID 0 instead of bits 25:0 of the message's
-order ID field. With that field forced to 0 in a scratch copy of the
-stimulus, the random, fair-sequencing, replay, reset and consumer tests
-pass, and 20,000-message runs pass on four lanes.
+The throttle and the APB kill have no test yet, because neither is built
+and the token rule is not yet specified. The port disable and re-enable
+rule is tested only at unit level (``ingress_enable``, ``seq_reenable``).
 
 Coverage
 ========
@@ -174,10 +168,12 @@ statistics package, with the record RAMs found by the path part
 ``u_lane.u_store.g_banks``, the level RAMs by ``u_lane.u_ladder.g_banks``
 and the free queue by ``u_lane.u_store.u_free`` (``+RECORD_RAM``,
 ``+LEVEL_RAM`` and ``+FREE_RAM``), and every RAM is printed beside them.
-Throughput is the release rate between the first-report cycles of the
-messages at one fifth and three fifths of the stream, with every port
-backlogged, HOLD_WINDOW 8,191 ns and no backpressure. The check allows two
-cycles of slack at the ends of that window. The following table
+Throughput is the release rate over a window of 6,000 cycles in which every
+port is backlogged, with HOLD_WINDOW 8,191 ns and no backpressure. It is
+read from CNT_RELEASED at both ends of the window, and the counter is
+trusted only because its final value must equal the number of records in
+the journal stream. The rate at which first reports leave is printed
+beside it. The following table
 gives the figures measured on the integrated design.
 
 .. table:: Measured figures
@@ -191,15 +187,15 @@ gives the figures measured on the integrated design.
    Book RAM accesses, cancel             5         4.00 (record 2.25, level 1.75)
    Free-queue accesses, cancel           none      0.17
    RAM accesses with heartbeats only     0         0
-   Throughput, mixed traffic             300 M/s   260 M/s
-   Throughput, adds only                 300 M/s   249 M/s
+   Throughput, mixed traffic             300 M/s   300 M/s
+   Throughput, adds only                 300 M/s   300 M/s
    Throughput, non-crossing limit adds   300 M/s   300 M/s
    ===================================== ========= ==============================
 
 The mixed stream and the adds-only stream have 20% crossing orders and
-IOC, FOK, market and post-only orders. During both the journal never held a
-release, and the router held one in about half of all cycles
-(CNT_STALL_ROUTER).
+IOC, FOK, market and post-only orders. During all three neither the
+journal nor the router held a release (CNT_STALL_JOURNAL and
+CNT_STALL_ROUTER stay at 0).
 
 Running
 =======
