@@ -140,8 +140,6 @@ module hsm_csr
   logic [    NUM_COUNTERS-1:0] count_event_q;
   logic [      APB_DATA_W-1:0] count_lo          [NUM_COUNTERS];
   logic [      APB_DATA_W-1:0] count_hi          [NUM_COUNTERS];
-  logic [    NUM_COUNTERS-1:0] count_wrap;
-  logic [      APB_DATA_W-1:0] count_hi_next     [NUM_COUNTERS];
   logic [      APB_DATA_W-1:0] pair_lo           [  PAIR_SLOTS];
   logic [      APB_DATA_W-1:0] pair_hi           [  PAIR_SLOTS];
   logic                        pair_hit;
@@ -594,11 +592,7 @@ module hsm_csr
     stat.released
   };
 
-  // Events are registered first, so every adder starts at a register. The
-  // high half loads a prepared increment when the low half wraps, so each
-  // adder stays at 32 bits and a read needs no carry term. The prepared value
-  // is refreshed in every other cycle, which also covers a high half loaded
-  // by a testbench.
+  // Events are registered first, so every counter starts at a register
   for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -608,27 +602,12 @@ module hsm_csr
       end
     end
 
-    assign count_wrap[c] = count_event_q[c] && (count_lo[c] == '1);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        count_lo[c] <= '0;
-        count_hi[c] <= '0;
-      end else if (count_event_q[c]) begin
-        count_lo[c] <= count_lo[c] + 1'b1;
-        if (count_wrap[c]) begin
-          count_hi[c] <= count_hi_next[c];
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        count_hi_next[c] <= APB_DATA_W'(1);
-      end else if (!count_wrap[c]) begin
-        count_hi_next[c] <= count_hi[c] + 1'b1;
-      end
-    end
+    hsm_count64 u_count (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .step (count_event_q[c]),
+        .value({count_hi[c], count_lo[c]})
+    );
   end
 
   logic unused_inputs;

@@ -497,7 +497,7 @@ module hsm_out_merger
     end
   end
 
-  hsm_out_merger_count u_report_count (
+  hsm_count64 u_report_count (
       .clk  (clk),
       .rst_n(rst_n),
       .step (report_beat_push),
@@ -555,7 +555,7 @@ module hsm_out_merger
     md_beat.phase       = md_item.phase;
   end
 
-  hsm_out_merger_count u_md_count (
+  hsm_count64 u_md_count (
       .clk  (clk),
       .rst_n(rst_n),
       .step (md_beat_push),

@@ -1,3 +1,2 @@
-rtl/merger/hsm_out_merger_count.sv
 rtl/merger/hsm_out_merger_fifo.sv
 rtl/merger/hsm_out_merger.sv

@@ -153,16 +153,38 @@ module tb_csr;
   // Status inputs and counter events
   // ==========================================================================
 
-  logic [NUM_PORTS-1:0] kill_ack;
-  int                   event_percent;
-  logic [         63:0] model_count       [NUM_COUNTERS];
-  logic [         63:0] snapshot_count    [NUM_COUNTERS];
-  logic [         63:0] snapshot_next_seq;
-  logic [         63:0] snapshot_commit;
-  int                   load_pulses;
-  logic [         31:0] latched_high;
-  int                   retry_pulses;
-  logic [         63:0] load_value;
+  logic [   NUM_PORTS-1:0] kill_ack;
+  int                      event_percent;
+  logic [            63:0] model_count   [NUM_COUNTERS];
+  logic [            63:0] preload_value [NUM_COUNTERS];
+  logic [NUM_COUNTERS-1:0] preload_mask;
+  event                    preload_now;
+
+  // Counter preload, for wraps that real traffic would take 2^32 events to
+  // reach. The prepared increment of the high half is loaded with it.
+  for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_preload
+    always @(preload_now) begin
+      if (preload_mask[c]) begin
+        u_dut.g_counter[c].u_count.low = preload_value[c][31:0];
+        u_dut.g_counter[c].u_count.high = preload_value[c][63:32];
+        u_dut.g_counter[c].u_count.high_plus_one = preload_value[c][63:32] + 1;
+      end
+    end
+  end
+
+  task automatic preload(logic [NUM_COUNTERS-1:0] mask);
+    preload_mask = mask;
+    ->preload_now;
+    #0;
+    foreach (model_count[c]) if (mask[c]) model_count[c] = preload_value[c];
+  endtask
+  logic [63:0] snapshot_count    [NUM_COUNTERS];
+  logic [63:0] snapshot_next_seq;
+  logic [63:0] snapshot_commit;
+  int          load_pulses;
+  logic [31:0] latched_high;
+  int          retry_pulses;
+  logic [63:0] load_value;
 
   initial begin
     cfg.kill_ack       = '0;
@@ -719,10 +741,9 @@ module tb_csr;
     event_percent = 0;
     repeat (3) @(negedge clk);
     for (int c = 0; c < NUM_COUNTERS; c += 2) begin
-      u_dut.count_lo[c] = 32'hFFFF_FFFF - 32'($urandom_range(0, 40));
-      u_dut.count_hi[c] = 32'($urandom_range(0, 5));
-      model_count[c] = {u_dut.count_hi[c], u_dut.count_lo[c]};
+      preload_value[c] = {32'($urandom_range(0, 5)), 32'hFFFF_FFFF - 32'($urandom_range(0, 40))};
     end
+    preload(8'b0101_0101);
     event_percent = 50;
 
     for (int round = 0; round < 600; round++) begin
@@ -757,9 +778,8 @@ module tb_csr;
     for (int distance = 0; distance < 8; distance++) begin
       event_percent = 0;
       repeat (3) @(negedge clk);
-      u_dut.count_lo[0] = 32'hFFFF_FFFC;
-      u_dut.count_hi[0] = 32'h0000_0007;
-      model_count[0] = {u_dut.count_hi[0], u_dut.count_lo[0]};
+      preload_value[0] = {32'h0000_0007, 32'hFFFF_FFFC};
+      preload(8'b0000_0001);
       event_percent = 100;
       repeat (distance) @(negedge clk);
       read_reg('h100, low);

@@ -1,8 +1,8 @@
 // ============================================================================
-// tb_merger_count.sv : channel sequence counter across the 32-bit carry
+// tb_count64.sv : 64-bit counter across the 32-bit carry
 // ============================================================================
 
-module tb_merger_count;
+module tb_count64;
 
   import hsm_pkg::*;
 
@@ -19,7 +19,7 @@ module tb_merger_count;
 
   always #1 clk = !clk;
 
-  hsm_out_merger_count u_count (
+  hsm_count64 u_count (
       .clk  (clk),
       .rst_n(rst_n),
       .step (step),
