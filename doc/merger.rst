@@ -420,8 +420,8 @@ beats are due. The following table gives the tests.
                           lane 0 with 60 events, a skipped lane 0 that holds a later
                           message, entries held back behind their events and the reverse,
                           then random messages of up to 20 events per source
-   ``merger_count``       channel counter across six carries into the upper half, with
-                          the lower half forced close to its carry
+   ``lib_count64``        the channel counter (``hsm_count64``) across six carries into
+                          the upper half, with the lower half forced close to its carry
    ====================== ================================================================
 
 Every test passes in the simulator, and the three ``tb_merger`` variants
