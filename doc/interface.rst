@@ -290,8 +290,10 @@ is enabled again, its watermark is raised to the timestamp of the release
 frontier (defined below) if that is higher.
 
 Each port queues up to 256 messages. ``in_tready`` is low while the queue
-is full, while the port is disabled and during reset. A port accepts one
-beat per cycle.
+is full, while the port is disabled, in the cycle its enable rises and
+during reset. It also drops for one cycle when a session-table access
+through the registers has waited three cycles for the table RAM. Otherwise
+a port accepts one beat per cycle.
 
 Sequencing
 ==========
