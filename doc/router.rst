@@ -143,10 +143,13 @@ carries ``last`` set except the UNCROSS commands of a walk. The
    Command        Fields
    ============== ==============================================================================
    ADD            local_instr, instrument, base, ref_price, side, market, tif, post_only, stp,
-                  level, quantity, display, session, firm, priv_firm, client_id, match
-   CANCEL         instrument (from the message), order_id, session, firm, priv_firm, client_id
-   REPLACE        local_instr, instrument, base, ref_price, post_only, stp, level, quantity,
-                  order_id, session, firm, priv_firm, client_id, match
+                  level, quantity, display, order_id (message field, for a reject), session,
+                  firm, priv_firm, client_id, match
+   CANCEL         instrument, side and quantity (from the message, for a reject), order_id,
+                  session, firm, priv_firm, client_id
+   REPLACE        local_instr, instrument, base, ref_price, side (from the message, for a
+                  reject), post_only, stp, level, quantity, order_id, session, firm, priv_firm,
+                  client_id, match
    MASS_CANCEL    mass_scope, mass_target (order_id[11:0] of the message), kill, session, firm,
                   priv_firm, client_id
    UNCROSS        local_instr, instrument, base, ref_price, match set

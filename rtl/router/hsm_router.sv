@@ -504,6 +504,8 @@ module hsm_router
             plan_cmd.op                   = CMD_CANCEL;
             plan_cmd.instrument           = msg.instrument;
             plan_cmd.order_id             = msg_order_id;
+            plan_cmd.side                 = msg.side;
+            plan_cmd.quantity             = msg.quantity;
           end
         end
 
@@ -536,6 +538,7 @@ module hsm_router
             plan_cmd.level              = issue_level;
             plan_cmd.quantity           = msg.quantity;
             plan_cmd.order_id           = msg_order_id;
+            plan_cmd.side               = msg.side;
           end
         end
 

@@ -261,6 +261,8 @@ module tb_router
         cmd.op                  = CMD_CANCEL;
         cmd.instrument          = m.instrument;
         cmd.order_id            = m.order_id[25:0];
+        cmd.side                = m.side;
+        cmd.quantity            = m.quantity;
         entry.lanes[order_lane] = 1'b1;
         push_cmd(order_lane, cmd);
       end
@@ -292,6 +294,7 @@ module tb_router
         cmd.level               = offset[7:0];
         cmd.quantity            = m.quantity;
         cmd.order_id            = m.order_id[25:0];
+        cmd.side                = m.side;
         entry.lanes[table_lane] = 1'b1;
         push_cmd(table_lane, cmd);
       end
