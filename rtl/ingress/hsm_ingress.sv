@@ -184,7 +184,7 @@ module hsm_ingress
   // ==========================================================================
 
   assign tready = rst_n && enable && enable_q && (fifo_count < FIFO_COUNT_W'(ACCEPT_LIMIT))
-      && !csr_urgent;
+      && !(csr_urgent && !csr_grant);
   assign axis.tready = tready;
   assign tvalid = axis.tvalid;
   assign accept = tvalid && tready;
