@@ -112,10 +112,14 @@ class hsm_tb_traffic;
     return msg;
   endfunction
 
+  // Side and quantity mean nothing to a cancel, so they carry filler that a
+  // reject must copy back
   function msg_t cancel(int session, logic [25:0] order_id, int instrument = 0);
     msg_t msg = blank(session, MSG_CANCEL);
     msg.order_id   = {6'd0, order_id};
     msg.instrument = 10'(instrument);
+    msg.side       = random.chance(50);
+    msg.quantity   = 16'(random.next());
     return msg;
   endfunction
 
