@@ -192,6 +192,12 @@ Time release after the head becomes due            3         2
 Release interval with all 16 ports full            2         2
 =================================================  ========  ==========
 
+Note that a head arriving at a port that was empty also waits for the
+horizon minimum, because the sampled minimum still holds that port's own
+watermark leaf until the tree has caught up. Such a head is released by the
+horizon rule 5 cycles after it is first visible, not 1, even when no other
+port constrains it. Order and late flags are not affected.
+
 9 Verification
 ==============
 
