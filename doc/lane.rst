@@ -415,7 +415,7 @@ Timing
 ======
 
 One lane at the layout size (64 instruments, 4,096 slots) was synthesized
-on its own, with flat ports around ``hsm_lane`` and the top-level clock of
+on its own by hand, outside the make targets, with flat ports around ``hsm_lane`` and the top-level clock of
 600 MHz at the slow corner. The following table gives the result, before
 any layout repair and with wires estimated from fan-out.
 

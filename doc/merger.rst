@@ -436,8 +436,8 @@ by these tests.
 13. Implementation
 ==================
 
-The merger alone was synthesized at full size for the slow corner at
-600 MHz, before layout and with the port delays of the engine constraints.
+The merger alone was synthesized by hand, outside the make targets, at full
+size for the slow corner at 600 MHz, before layout and with the port delays of the engine constraints.
 The following table gives the result.
 
 .. table:: Synthesis at full size

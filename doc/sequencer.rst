@@ -161,7 +161,8 @@ The window subtraction ``tod - hold_window`` selects between the upper bits
 and their decrement on the borrow of the low 13 bits, so both run in
 parallel.
 
-Synthesis of the unit alone at 600 MHz in the ASAP7 slow corner (RVT cells,
+Synthesis of the unit alone, run by hand outside the make targets, at
+600 MHz in the ASAP7 slow corner (RVT cells,
 ideal clock, 30 percent of the period for each input and output) gives the
 worst setup slack in the following table.
 
