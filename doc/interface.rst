@@ -322,6 +322,12 @@ Nothing is released while CTRL.RUN is low, or while the journal or the
 router cannot take the message. Under load one message is released every two
 cycles.
 
+The release rule and the order of outputs were model-checked at two ports
+with every queue one or two entries deep (``make model``), with no error
+found. The pipeline choices that the models fixed, such as the five cycles
+for which a port that has just become empty or enabled holds back horizon
+releases, are given in the sequencer and output merger specifications.
+
 Sequence numbers and late messages
 ----------------------------------
 
