@@ -12,5 +12,8 @@ package hsm_tb_pkg;
   `include "hsm_tb_env.svh"
   `include "hsm_tb_traffic.svh"
   `include "hsm_tb_tests.svh"
+  `include "hsm_tb_tests_auction.svh"
+  `include "hsm_tb_tests_session.svh"
+  `include "hsm_tb_tests_figures.svh"
 
 endpackage

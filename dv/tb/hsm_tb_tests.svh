@@ -855,48 +855,9 @@ class hsm_tb_tests;
   endtask
 
   // --------------------------------------------------------------------------
-  // Features listed as not yet built
-  // --------------------------------------------------------------------------
-  task auction();
-    int a = 2;
-    int b = 1 * 256 + 2;
-    env.standard_tables();
-    env.config_.add_instrument(40, 0, 40, 0, 128, PHASE_PREOPEN);
-    env.config_.add_instrument(41, 0, 41, 0, 128, PHASE_PREOPEN);
-    begin_test(60, 8, 64, 0);
-    traffic.gap_max_ns = 20;
-    traffic.send(traffic.add(a, 40, 0, 130, 30), 0);
-    traffic.send(traffic.add(a, 40, 0, 128, 20), 0);
-    traffic.send(traffic.add(b, 40, 1, 126, 25), 1);
-    traffic.send(traffic.add(b, 40, 1, 129, 40), 1);
-    traffic.send(traffic.add(a, 41, 0, 100, 30), 0);
-    traffic.send(traffic.add(b, 41, 1, 140, 30), 1);
-    traffic.send(traffic.control(0, ACTION_PHASE, 40, 0, PHASE_OPEN), 0);
-    traffic.send(traffic.control(0, ACTION_PHASE, 41, 0, PHASE_OPEN), 0);
-    traffic.send(traffic.control(0, ACTION_PHASE, 41, 0, PHASE_HALTED), 0);
-    traffic.send(traffic.control(0, ACTION_PHASE, 0, 1, PHASE_CLOSED), 0);
-    traffic.send(traffic.control(0, ACTION_PHASE, 0, 1, PHASE_OPEN), 0);
-    wait_sent();
-    finish_check("auction");
-  endtask
-
-  task kill_session();
-    int victim = 6 * 256 + 3;
-    begin_test(60);
-    traffic.gap_max_ns = 10;
-    for (int i = 0; i < 40; i++) traffic.send(traffic.add(victim, i % 4, i % 2, traffic.base(i % 4) + (i % 2 ? 140 : 110), 3), 6);
-    traffic.send(traffic.add(6 * 256 + 4, 0, 0, traffic.base(0) + 110, 3), 6);
-    traffic.send(traffic.control(6 * 256, ACTION_KILL, 0, 0, 0, victim), 6);
-    traffic.send(traffic.add(victim, 0, 0, traffic.base(0) + 110, 3), 6);
-    wait_sent();
-    finish_check("kill_session");
-    expect_true(env.book.cancel_count[C_KILL] == 40, "every order of the session cancelled");
-  endtask
-
-  // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
-  task run(string name);
+  virtual task run(string name);
     case (name)
       "smoke_types":             smoke_types();
       "smoke_rejects":           smoke_rejects();
@@ -916,8 +877,6 @@ class hsm_tb_tests;
       "corner_mass_full":        corner_mass_full();
       "corner_mass_refill":      corner_mass_refill();
       "corner_silent_port":      corner_silent_port();
-      "auction":                 auction();
-      "kill_session":            kill_session();
       default: begin
         $error("unknown test %s", name);
         failures++;
