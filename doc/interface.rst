@@ -114,7 +114,9 @@ gives the fields.
    action          41:40     2       Control: 0 set phase, 1 set reference price,
                                      2 kill session, 3 invalid
    phase           43:42     2       Control: new phase
-   reserved        47:44     4       Ignored
+   injected        44        1       Written by the engine for the journal: 1 for
+                                     a kill injected by KILL_SESSION
+   reserved        47:45     3       Ignored
    display         63:48     16      Iceberg peak, 0 for a plain order (add)
    timestamp       127:64    64      Receive timestamp in ns
    price           159:128   32      Signed ticks: add limit price, replace new
@@ -127,9 +129,9 @@ gives the fields.
    client_id       255:208   48      Client order ID, returned in reports
    =============== ========= ======= ===============================================
 
-Bits ``verdict`` and ``late`` are ignored on input. In the journal record
-they hold the ingress verdict (reason code, 0 when accepted) and the late
-flag.
+Bits ``verdict``, ``late`` and ``injected`` are ignored on input. In the
+journal record they hold the ingress verdict (reason code, 0 when
+accepted), the late flag and the injection flag.
 
 Order ID
 --------
@@ -280,6 +282,65 @@ Heartbeats are never queued or sequenced and produce no output. A
 heartbeat with a valid timestamp advances the watermark, and one with an
 invalid timestamp is dropped.
 
+Throttle
+--------
+
+A session whose ``interval`` field is not zero is throttled by a token
+bucket. The bucket is kept as a time rather than a count. Let
+``I = 16 x interval`` and ``L = 16 x depth`` in nanoseconds, and let ``tat``
+be the session's throttle state, the timestamp at which its bucket is full
+again. A message with timestamp ``t`` that reaches the throttle check holds
+a token when
+
+``max(tat - t, 0) + I <= L``
+
+with every quantity taken exactly, as a signed value of at least 66 bits.
+The message is then accepted and ``tat`` becomes ``max(tat, t) + I``.
+Otherwise it is rejected with THROTTLED and ``tat`` keeps its value. A
+message rejected by an earlier check neither takes a token nor changes
+``tat``, and heartbeats never reach the check.
+
+In token terms, the bucket holds ``(L - max(tat - t, 0)) / I`` tokens at
+time ``t``: it refills at one token per ``I`` nanoseconds of message
+time, never of arrival time, and holds at most ``L / I`` tokens. Software
+sets ``depth = burst x interval`` for a bucket of ``burst`` tokens. The
+count is a fixed-point value whose unit is ``1 / I`` token, so a bucket
+with exactly one token left (``L - (tat - t) = I``) accepts the message,
+and a timestamp more than ``L`` past ``tat`` finds the bucket full. The
+timestamps of one session that reach the check never decrease, because a
+timestamp below the port watermark is rejected earlier. Software may write
+``tat`` through the session window. A write during traffic takes effect at
+no defined message, as any session write does.
+
+Session kill
+------------
+
+A kill is a control message with action 2 from a session that holds the
+control privilege. Its ``target`` must be a session of the sender's own
+port, else BAD_FIELD, and a session may kill itself. When the port accepts
+a kill it sets the target's killed flag in port order, so every later
+message of the target on that port is rejected with SESSION_KILLED, while
+every message of the target accepted before the kill is sequenced before
+it. The kill is acknowledged with a control report and then cancels every
+resting order of the target on every enabled lane with reason KILL, one
+cancel report and one level update per order, lane by lane in ascending
+lane order and within a lane in ascending slot order. Software clears the
+killed flag through SESS_FLAGS, after which the session's messages are
+accepted again.
+
+A KILL_SESSION write makes the target's port inject the same kill into its
+queue, taking the place of an input beat. The injected message has type 6,
+action 2, ``session`` and ``target`` equal to the target session, client
+ID 0, ``injected`` set, and the port watermark at injection as its
+timestamp and ordering timestamp, so the watermark does not move and no
+valid message of another session is rejected because of it. It passes no
+check and is always accepted, also for an unconfigured, disabled or killed
+session, it sets the killed flag as an in-band kill does, and it is never
+late. The port injects within a few cycles of the write, between two input
+beats, also while the port is disabled. Only one KILL_SESSION write may be
+pending. A second write before the port has injected the first completes
+with PSLVERR and no effect.
+
 Port enable
 -----------
 
@@ -340,9 +401,8 @@ message whose key is below the frontier is late. A late message is
 processed normally, and its late flag is set in its journal record and in
 every report and update that it causes. A message that enters its port no
 later than HOLD_WINDOW after its timestamp, less the fixed ingress latency
-given in the ingress unit specification, is never late. An APB kill (once
-built) is injected with the port watermark as its ordering timestamp and is
-never flagged late.
+given in the ingress unit specification, is never late. An injected kill
+is never flagged late.
 
 Journal
 =======
@@ -521,6 +581,53 @@ moves the order to the tail of its new level with the same order ID, and
 the order matches if it now crosses. A replace that is post-only and would
 cross is rejected with POST_ONLY and the order is left unchanged.
 
+Auction
+-------
+
+An instrument that enters OPEN from CLOSED, PREOPEN or HALTED is uncrossed
+before any later message of that instrument is processed. This holds for
+the single-instrument and the all-instruments set-phase messages. Every
+order sequenced before the set-phase message takes part in the uncross, and
+every order sequenced after it trades continuously against the book that
+the uncross leaves. A book that does not cross gives an auction update of
+zero volume and no fill.
+
+For a price level ``p`` of the instrument's band, the demand ``D(p)`` is
+the open quantity (shown plus hidden) of every bid at level ``p`` or above,
+and the supply ``S(p)`` is the open quantity of every offer at level ``p``
+or below. The executable volume is ``V(p) = min(D(p), S(p))`` and the
+imbalance is ``|D(p) - S(p)|``. The uncross price is chosen among the 256
+levels of the band by the following rules, each applied to the levels left
+by the rule before it.
+
+#. Maximum executable volume. When it is 0 the book does not cross.
+#. Minimum imbalance.
+#. Minimum distance ``|base + p - reference|`` in ticks to the
+   instrument's reference price, which may lie outside the band.
+#. The lower price.
+
+Every level of the band is a candidate, including levels that hold no
+order. ``D`` and ``S`` are sums over at most ``LANE_SLOTS`` orders of at
+most 65,535 each, so at the full size they stay below 2^31.
+
+The volume is then allocated in price-time priority. The head order of the
+best bid level trades with the head order of the best offer level, at the
+uncross price, for the smaller of their shown parts and the volume still to
+be allocated. This repeats until the volume is allocated. An order whose
+open quantity reaches 0 leaves the book. An iceberg whose shown part is used
+up while hidden quantity remains shows min(display, open) again at the
+tail of its level, as in continuous trading. Self-trade prevention does not
+apply, and post-only and time in force play no part. Every order of the
+side with the smaller of ``D`` and ``S`` at the uncross price fills in
+full, and every order at a better price than the uncross price on the other
+side fills in full unless that side's quantity at better prices alone
+exceeds the volume.
+
+Each fill gives two execution reports and one trade update. Both reports
+carry ``aggressor`` 0, the bid's report comes first, and each has its own
+session, side, order ID and leaves. The trade update carries side 0 and
+``auction`` 1.
+
 Event order
 -----------
 
@@ -540,6 +647,14 @@ lane the following rules give it.
   level update for the level where it rests.
 * A mass cancel or kill gives one cancel report and one level update per
   cancelled order.
+* An uncross gives its auction update first, then its fills in allocation
+  order. A level update follows a fill for each side whose level that fill
+  emptied, bid side first. When the allocation ends, a level update follows
+  for each side whose last level was traded and still holds orders, bid
+  side first. A book that does not cross gives only the auction update.
+* The uncrosses of an all-instruments change come in ascending instrument
+  order within each lane, after the control acknowledgement and every
+  phase update of the message.
 
 Outputs
 =======
@@ -588,7 +703,9 @@ named are zero.
    Fill           one report for the incoming order (aggressor 1) then one
                   for the resting order (aggressor 0). Each has its own
                   session, side, order ID and leaves, and the common
-                  instrument, fill quantity and price
+                  instrument, fill quantity and price. An
+                  uncross fill gives the bid's report then the offer's,
+                  both with aggressor 0
    Cancelled      session, instrument, side and order ID of the cancelled
                   order, quantity cancelled, cancel reason, and the client
                   ID of the message when it came from the order's own add,
@@ -614,19 +731,26 @@ Every market-data update is one beat. The following table gives its fields.
    type             131:128   4     1 level, 2 trade, 3 phase, 4 auction,
                                     5 reference price
    late             132       1     The message was late
-   side             133       1     Level: its side. Trade: the incoming side
+   side             133       1     Level: its side. Trade: the incoming side.
+                                    Auction: the side with the surplus (0 bid,
+                                    1 offer, 0 without imbalance)
    instrument       143:134   10    Instrument
    price            175:144   32    Level price, trade price, auction price or
                                     new reference price
    quantity         207:176   32    Level visible total, trade quantity or
                                     auction volume
    phase            209:208   2     Phase update: the new phase
-   reserved         255:210   46    Zero
+   imbalance        241:210   32    Auction update: imbalance quantity
+   auction          242       1     Trade update: the trade is part of an
+                                    uncross
+   reserved         255:243   13    Zero
    ================ ========= ===== ===============================================
 
 A level price is ``base + level`` of its instrument. A fill gives one trade
 update, and a level update carries the visible total after the change, 0
-when the level is empty.
+when the level is empty. An auction update carries the uncross price, the executable volume and
+the imbalance at that price. One of zero volume carries the reference
+price, imbalance 0 and side 0.
 
 Ordering and numbering
 ----------------------
@@ -663,6 +787,8 @@ reading LO latches HI. The following table gives the map.
    0x010   LANE_ENABLE         RW     0          [3:0] one bit a lane
    0x014   HOLD_WINDOW         RW     0          [12:0] ns
    0x018   MAX_QUANTITY        RW     0xFFFF     [15:0]
+   0x01C   ACTIVITY            RW     0x7        [0] journal, [1] report channel,
+                                                 [2] market-data channel
    0x020   SEQ_BASE_LO         RW     0          Sequence number of the next release
    0x024   SEQ_BASE_HI         RW     0          Written while stopped: loads SEQ_BASE
    0x028   NEXT_SEQ_LO         RO     0
@@ -677,7 +803,7 @@ reading LO latches HI. The following table gives the map.
    0x04C   JRN_CONSUMER_HI     RW     0          Writing HI applies both halves
    0x050   JRN_STATUS          RO     0          [0] ERROR, [7:4] FAILED bursts
    0x054   JRN_RETRY           WO     ..         Write 1 to retry failed bursts
-   0x060   KILL_SESSION        WO     ..         [11:0] session to kill (not yet built)
+   0x060   KILL_SESSION        WO     ..         [11:0] session to kill
    0x080   SESS_INDEX          RW     0          [11:0] session
    0x084   SESS_DATA0          RW     0          Session entry bits 31:0
    0x088   SESS_DATA1          RW     0          Session entry bits 63:32
@@ -699,7 +825,33 @@ reading LO latches HI. The following table gives the map.
    0x128   CNT_REJECTS         RO     0          Reject reports sent
    0x130   CNT_FILLS           RO     0          Fills
    0x138   CNT_MD_UPDATES      RO     0          Market-data updates sent
+   0x200   PORT_CNT            RO     0          Per-port counters, see below
+   0x400   LANE_CNT            RO     0          Per-lane counters, see below
    ======= =================== ====== ========== =========================================
+
+Each port p has four 64-bit counters at ``0x200 + 0x20 x p`` and each lane
+l six at ``0x400 + 0x40 x l``, read as LO then HI like every 64-bit
+register. The following table gives their offsets within the group. The
+counters of a lane that the build does not have read as 0.
+
+.. table:: Port and lane counters
+
+   ====== ============= =======================================================
+   Offset Name          Counts
+   ====== ============= =======================================================
+   Port
+   0x00   ACCEPTED      Messages queued with verdict 0, injected kills included
+   0x08   REJECTED      Messages queued with a reject verdict
+   0x10   THROTTLED     Messages rejected with THROTTLED, also in REJECTED
+   0x18   LATE          Messages of the port released with the late flag
+   Lane
+   0x00   ADDS          Adds acknowledged
+   0x08   CANCELS       Orders cancelled, for any reason
+   0x10   FILLS         Fills, uncross fills included
+   0x18   UNCROSSES     Uncrosses run, zero-volume ones included
+   0x20   RESTING       Orders resting now
+   0x28   FREE_SLOTS    ``LANE_SLOTS`` less RESTING
+   ====== ============= =======================================================
 
 The session entry is a 128-bit word. The following table gives its fields.
 
@@ -712,10 +864,11 @@ The session entry is a 128-bit word. The following table gives its fields.
    priv_control  12        May send control messages
    priv_firm     13        May cancel orders and mass cancel for its firm
    reserved      15:14     Zero
-   refill_ns     31:16     Throttle: ns per token, 0 for no throttle
-   burst         47:32     Throttle: bucket size
-   tokens        63:48     Throttle state: tokens
-   refill_ts     127:64    Throttle state: timestamp of the last refill
+   interval      35:16     Throttle: 16 ns units per token, 0 for no
+                           throttle
+   depth         63:36     Throttle: bucket depth in 16 ns units
+   tat           127:64    Throttle state: time in ns at which the
+                           bucket is full again
    ============= ========= ==================================================
 
 SESS_CMD and INSTR_CMD hold PREADY low until the table has been read or
@@ -724,6 +877,20 @@ is stopped when CTRL.RUN is low and the sequencer, the router, the merger
 and every port are idle, which STATUS.IDLE shows. The journal may still be
 writing records then, and JRN_COMMIT shows its progress. Counters lag their
 events by one cycle.
+
+Activity Enables
+================
+
+Each unit that can sit idle has an enable. A port is enabled by
+PORT_ENABLE, a lane by LANE_ENABLE, and the journal writer and the two
+output channels by ACTIVITY. A unit whose enable is low keeps every RAM
+deselected and holds every flop, except that a port still injects a
+pending kill. PORT_ENABLE may change at any time, with the effect given in
+the ingress section. LANE_ENABLE and ACTIVITY may change only while the
+engine is stopped (STATUS.IDLE). A run with the journal or an output
+channel disabled stalls the engine at that unit, with nothing lost, until
+the enable is set again. With every port sending heartbeats only, no RAM
+of the engine is enabled.
 
 Reset
 =====
@@ -764,9 +931,11 @@ one resource.
    APB session-table write and traffic of    Takes effect at no defined sequence number. In-band
    that session                              messages are the replay-safe path.
    APB instrument-table write                Allowed only while stopped, so never meets traffic.
-   Kill and the session's own messages       Messages sequenced before the kill are processed, and
-                                             later ones are rejected with SESSION_KILLED (kill not
-                                             yet built).
+   Kill and the session's own messages       Messages accepted by the port before the kill are
+                                             sequenced before it and processed, and later ones are
+                                             rejected with SESSION_KILLED.
+   KILL_SESSION write and beats of the       The injected kill takes the place of one input beat.
+   target's port                             Beats accepted before it are sequenced before it.
    HOLD_WINDOW, PORT_ENABLE, LANE_ENABLE or  HOLD_WINDOW and PORT_ENABLE take effect at no defined
    MAX_QUANTITY write during traffic         message. LANE_ENABLE may change only while stopped.
                                              MAX_QUANTITY takes effect at no defined message.

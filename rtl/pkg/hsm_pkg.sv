@@ -317,10 +317,14 @@ package hsm_pkg;
 
   // One event per output unit of work; last closes the message on its
   // source. A fill carries the aggressor in the main fields and the resting
-  // order in the contra fields.
+  // order in the contra fields. An uncross fill sets auction and carries the
+  // bid in the main fields and the offer in the contra fields. An auction
+  // event carries the imbalance quantity in client_id[31:0] and the surplus
+  // side in side.
   typedef struct packed {
     logic [3:0]             kind;
     logic                   last;
+    logic                   auction;
     logic [REASON_W-1:0]    reason;
     logic                   side;
     logic [1:0]             phase;
@@ -412,7 +416,9 @@ package hsm_pkg;
   } md_type_e;
 
   typedef struct packed {
-    logic [45:0]        reserved;     // [255:210]
+    logic [12:0]        reserved;     // [255:243]
+    logic               auction;      // [242]
+    logic [TOTAL_W-1:0] imbalance;    // [241:210]
     logic [1:0]         phase;        // [209:208]
     logic [TOTAL_W-1:0] quantity;     // [207:176]
     logic [PRICE_W-1:0] price;        // [175:144]
