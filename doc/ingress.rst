@@ -14,16 +14,37 @@ Overview
 ``hsm_ingress`` terminates one order-entry port. The top level holds 16 of
 them, one per port, each with its own ``PORT`` parameter. The unit takes one
 256-bit message per cycle from its AXI4-Stream port, checks it against the
-port's session table and watermark, writes the verdict into the message and
-queues it with its ordering timestamp (``key_ts``) in a 256-entry port FIFO.
-The sequencer reads the FIFO head and the port watermark through
-``hsm_port_if``. Heartbeats move the watermark and are never queued.
+port's session table, token buckets and watermark, writes the verdict into
+the message and queues it with its ordering timestamp (``key_ts``) in a
+256-entry port FIFO. The sequencer reads the FIFO head and the port
+watermark through ``hsm_port_if``. Heartbeats move the watermark and are
+never queued.
 
 Every message other than a heartbeat is queued, accepted or rejected, so the
-sequencer and journal see every message that the gateway sent. The session
-table holds 256 sessions (``port`` × 256 to ``port`` × 256 + 255). Its
-flags are flops and its entries are in a single-port RAM, which software
-reaches through the session table window of the register block.
+sequencer and journal see every message that the gateway sent. An accepted
+kill marks its target session killed in port order, and a KILL_SESSION
+request from the register block is injected into the queue as a kill message
+of the port's own.
+
+The session table holds 256 sessions (``port`` × 256 to ``port`` × 256 +
+255). Its flags are flops. The rest of each entry is split over two RAMs,
+which software reaches together through the session table window of the
+register block. The following table lists the storage of one port.
+
+.. table:: Storage of one port
+
+   ================ ============ ========================================= ===========================
+   Storage          Size         Contents                                  Build
+   ================ ============ ========================================= ===========================
+   Session flags    256 × 3      configured, enabled, killed               Flops, 16 rows of 16
+                                                                           sessions
+   Entry RAM        256 × 64     Entry bits 63:0 (firm, privileges,        Single port, two 256 × 32
+                                 interval, depth)                          macros
+   Token RAM        256 × 64     Entry bits 127:64 (``tat``)               One read and one write
+                                                                           port, two 128 × 64
+                                                                           register files
+   Port FIFO        256 × 333    ``port_entry_t``                          ``hsm_fifo_ram``
+   ================ ============ ========================================= ===========================
 
 Ports
 =====
@@ -40,11 +61,11 @@ The following table lists the ports of the unit.
    ``tod[63:0]``      input          Time of day in ns
    ``axis``           sink           Order entry, AXI4-Stream, 256 bits
    ``port``           ingress        FIFO head, pop, watermark, active,
-                                     release frontier
+                                     release frontier, counter strobes
    ``cfg``            ingress        ``port_enable``, ``max_quantity``,
                                      ``kill_req``, ``kill_session``
    ``session_table``  unit           Table window, 8-bit address, 131 bits
-   ``kill_ack``       output         Kill request taken (see section 8)
+   ``kill_ack``       output         KILL_SESSION request injected
    ``idle``           output         FIFO empty and no beat in the pipeline
    ================== ============== =========================================
 
@@ -52,39 +73,59 @@ The following table lists the ports of the unit.
 affect the unit. Messages are accepted while the engine is stopped and held
 in the FIFO.
 
+The unit drives three counter strobes in ``hsm_port_if``, which the register
+block reads through the ``counters`` modport. Each is a flop that is high
+for one cycle per message, in the cycle after the message is written into
+the FIFO, as the following table gives.
+
+.. table:: Counter strobes
+
+   ===================== ===========================================================
+   Strobe                Message written into the FIFO
+   ===================== ===========================================================
+   ``queued_accepted``   Verdict 0, injected kills included
+   ``queued_rejected``   Any reject verdict
+   ``queued_throttled``  Verdict THROTTLED, with ``queued_rejected`` in the same cycle
+   ===================== ===========================================================
+
 Pipeline
 ========
 
 Stages and latency
 ------------------
 
-A beat passes four registered stages before the FIFO. The following table
-gives what each stage does.
+A beat passes three registered stages before the FIFO, and the token state
+of its session is written back one cycle after the FIFO write. The
+following table gives what each stage does.
 
 .. table:: Ingress stages
 
    ========= ============ ====================================================
    Cycle     Stage        Work
    ========= ============ ====================================================
-   n         accept       TVALID and TREADY high. ``tod`` and the
-                          quantity limit compare are taken with the beat.
-   n+1       decode       Type decode, session flags, session RAM read,
-                          field checks that need no entry, ``tod`` + 2^30
+   n         accept       TVALID and TREADY high, or an injected kill.
+                          ``tod`` and the quantity limit compare are taken
+                          with the beat.
+   n+1       decode       Type decode, session flags, entry and token RAM
+                          reads, field checks that need no entry,
+                          ``tod`` + 2^30
    n+2       check        Entry-based checks, future-limit and watermark
-                          compares, watermark update, verdict, ``key_ts``,
-                          firm stamp
-   n+3       push         FIFO write
+                          compares, watermark update, verdict up to
+                          QTY_LIMIT, ``key_ts``, firm stamp, low half of
+                          the throttle limit
+   n+3       push         Throttle decision and new ``tat``, final verdict,
+                          FIFO write
+   n+4       write-back   Token RAM write, killed flag of an accepted kill,
+                          counter strobes
    n+6       head         Entry shown at the FIFO head
    ========= ============ ====================================================
 
 The fixed ingress latency, from the cycle a beat is accepted to the first
 cycle its entry is the FIFO head, is 6 cycles when the FIFO was empty. A
 valid heartbeat accepted in cycle n into an empty port is seen on the
-watermark output in cycle n+4.
-
-Each stage holds one 64-bit compare at most, built from two 32-bit compares
-of the high and low halves computed in parallel. The pipeline never stalls,
-so a port accepts one beat per cycle for as long as the FIFO has room.
+watermark output in cycle n+4. The pipeline never stalls, so a port accepts
+one beat per cycle for as long as the FIFO has room, whatever the sessions
+of the beats.
 
 Flow control
 ------------
@@ -95,7 +136,8 @@ TREADY is high when all of the following hold:
 * ``cfg.port_enable[PORT]`` is high in this cycle and was high in the last
   cycle out of reset,
 * the FIFO holds fewer than 253 entries,
-* no table request has waited its limit (section 5.2).
+* no table request has waited its limit (section 6.2),
+* no KILL_SESSION request is injected in this cycle (section 5.2).
 
 The threshold of 253 leaves room for the three messages that can be in the
 pipeline. The port therefore holds up to 256 messages. TREADY is low in the
@@ -109,9 +151,10 @@ Checks
 Order of the checks
 -------------------
 
-The checks below are applied to every message other than a heartbeat, in
-this order. The first one that fails gives the verdict, which replaces
-``msg.verdict``. A message that passes all of them gets verdict 0.
+The checks below are applied to every message other than a heartbeat and an
+injected kill, in this order. The first one that fails gives the verdict,
+which replaces ``msg.verdict``. A message that passes all of them gets
+verdict 0.
 
 .. table:: Ingress checks
 
@@ -121,7 +164,8 @@ this order. The first one that fails gives the verdict, which replaces
    1     UNKNOWN_TYPE              1    Type is not 1, 2, 3, 4 or 6
    2     WRONG_PORT                2    ``session[11:8]`` differs from PORT
    3     SESSION_UNCONFIGURED      3    Configured flag clear
-   4     SESSION_KILLED            5    Killed flag set
+   4     SESSION_KILLED            5    Killed flag set, or killed by an
+                                        earlier kill of this port
    5     SESSION_DISABLED          4    Enabled flag clear
    6     TS_BEHIND                 9    Timestamp below the watermark
    7     TS_AHEAD                  10   Timestamp above ``tod`` + 2^30
@@ -131,6 +175,8 @@ this order. The first one that fails gives the verdict, which replaces
                                         ``priv_firm``
    10    QTY_LIMIT                 11   Add or replace with quantity above
                                         ``cfg.max_quantity``
+   11    THROTTLED                 8    The session's bucket holds no token
+                                        (section 4.4)
    ===== ========================= ==== ======================================
 
 The following table gives the field rules of BAD_FIELD. The target of a
@@ -147,10 +193,9 @@ mass cancel or kill is ``order_id[11:0]``.
    Replace        ``order_id[31:26]`` not 0
    Mass cancel    scope session and target not the message's session, or
                   scope firm and target not the session's firm
-   Control        action 3, or kill with ``target[11:8]`` not PORT
+   Control        action 3, set reference with scope set, or kill with
+                  ``target[11:8]`` not PORT
    ============== ===========================================================
-
-THROTTLED (code 8) is not produced yet (section 8).
 
 Timestamps and watermark
 ------------------------
@@ -158,15 +203,15 @@ Timestamps and watermark
 A timestamp is valid when it is at least the watermark and at most
 ``tod`` + 2^30, where ``tod`` is the value in the accept cycle. The sum is
 formed on 65 bits, so it cannot wrap. A message with a valid timestamp
-takes it as ``key_ts`` and sets the watermark to it, whatever its verdict.
-A message with an invalid timestamp takes the watermark as ``key_ts`` and
-leaves the watermark alone. A rejected message with a valid timestamp is
-therefore ordered as if it had been accepted, and replays keep its order.
+takes it as ``key_ts`` and sets the watermark to it, whatever its verdict,
+THROTTLED included. A message with an invalid timestamp takes the watermark
+as ``key_ts`` and leaves the watermark alone. A rejected message with a
+valid timestamp is therefore ordered as if it had been accepted, and
+replays keep its order.
 
 A heartbeat (type 5) with a valid timestamp sets the watermark to it. A
 heartbeat with an invalid timestamp is dropped. Heartbeats pass the
-pipeline in order with messages, never read the session RAM and never enter
-the FIFO.
+pipeline in order with messages, never read a RAM and never enter the FIFO.
 
 Sampling
 --------
@@ -181,17 +226,117 @@ table shows.
    ======================== ===================================================
    ``tod``                  accept cycle
    ``cfg.max_quantity``     accept cycle
-   Session flags and entry  decode cycle (accept cycle + 1)
+   Session flags and entry  decode cycle (accept cycle + 1), with the kills of
+                            earlier messages forwarded
+   Token state              decode cycle, with the new state of the three
+                            messages ahead forwarded
    Watermark                check cycle, after every earlier beat
    ======================== ===================================================
+
+Throttle
+--------
+
+A session whose ``interval`` is not zero is throttled by the token bucket
+of the interface specification (section "Throttle"). With ``I`` = 16 ×
+``interval``, ``L`` = 16 × ``depth`` and timestamp ``t``, the unit accepts
+when ``L`` ≥ ``I`` and ``tat`` ≤ ``t`` + ``L`` − ``I``, which is the
+specified rule for every ``tat``, and then writes ``max(tat, t) + I``. The
+sum is kept in the 64-bit field, so a result beyond 2^64 − 1 wraps. A
+message that fails an earlier check takes no token and leaves ``tat``
+alone.
+
+The operands are split over two stages so that no 64-bit sum follows a RAM
+read or the forwarded state in one cycle. The check stage forms only the
+low words of ``t + L − I`` and ``t + I`` and their carries, from the entry
+RAM output, with the three terms of the limit reduced to two in one
+carry-save step. The push stage compares ``tat`` with the limit in halves
+side by side and picks the upper word of the limit (``t`` or ``t`` + 1) by
+its carry at the end. It forms ``tat + I`` beside the compare, as a 32-bit
+sum whose upper word is taken from an increment that starts from a
+register. These sums and the compares of the loop are written as prefix
+carry networks, because synthesis builds written-out ``+`` and ``<`` there
+as ripple chains that miss the clock.
+
+Token state forwarding
+----------------------
+
+The token state of a message's session is read in the decode cycle and
+written back one cycle after the FIFO write, so up to three older messages
+of the same session can hold a newer state than the RAM. The write-back
+stage holds the newest of them in each cycle. A message takes the state
+from the write-back stage whenever its session matches there, in its
+decode, check and push cycles in turn, and each match replaces the one
+before, because each is newer. A message that matches in its decode cycle
+reads no RAM, which also avoids a read and a write of one address in one
+cycle. In the push cycle the bucket check runs twice, once on the forwarded
+state and once on the state carried down the pipeline, and the match only
+selects the result. Back-to-back messages of one session at one per cycle
+therefore see each other's tokens. The forwarded state of this loop comes
+from its own copy of the write-back register, loaded only when the next
+message is of the same session, so the RAM write and the other forwarding
+paths do not load it.
+
+A session table write carries its ``tat`` down the pipeline as an entry of
+its own, in the decode slot that its grant leaves free, and writes the
+token RAM from the write-back stage. Messages accepted after the write take
+it as the newest forwarded state, and messages accepted before it are not
+affected, so a write of ``tat`` takes effect in port order with the rest of
+the entry.
 
 Firm stamp
 ----------
 
 ``port_entry_t.firm`` and ``priv_firm`` come from the session entry when the
 session is on this port and configured. They are 0 for a session of another
-port and for an unconfigured session. ``injected`` and ``msg.late`` are
-written as 0.
+port, for an unconfigured session and for an injected kill. ``msg.late`` is
+written as 0, and ``injected`` (bit 44 and ``port_entry_t.injected``) as 0
+except for an injected kill.
+
+Session Kill
+============
+
+In-band kill
+------------
+
+A control message with action 2 that is accepted with verdict 0 marks its
+target killed. The flag is set at the end of the kill's write-back cycle
+(accept cycle + 4). The three messages accepted after the kill read the
+flags before that, so the kill is forwarded to them from the push and
+write-back stages, and each of them that is of the target session gets
+SESSION_KILLED, unless an earlier check fails first. Every later message of
+the target on this port is therefore rejected with SESSION_KILLED, and every
+message accepted before the kill keeps its own verdict. A kill rejected for
+any reason, THROTTLED included, marks nothing.
+
+A session table write is ordered between the beats accepted before and
+after the cycle that precedes its acknowledge. A write of the kill's target
+that lands while the kill is still in the pipeline comes later in port
+order, so the kill gives up its mark and the written flags stand. The kill
+still reaches the messages that were accepted before the write.
+
+KILL_SESSION injection
+----------------------
+
+While ``cfg.kill_req[PORT]`` is high, the unit injects a kill into the beat
+slot of the first cycle in which all of the following hold, and holds
+TREADY low in that cycle:
+
+* ``rst_n`` is high,
+* the enable is not rising in this cycle,
+* ``kill_ack`` is low (the request of the last injection is still shown in
+  its acknowledge cycle),
+* no table request has waited its limit,
+* the FIFO holds fewer than 253 entries.
+
+The port enable is not among them, so a disabled port injects too.
+``kill_ack`` is high for the one cycle after the injection. With FIFO room,
+``kill_ack`` follows the rise of ``kill_req`` by at most 3 cycles. The
+injected message has type 6, action 2, ``session`` and ``target`` equal to
+``cfg.kill_session``, client ID 0, ``injected`` set and every other field 0.
+It passes no check, reads no RAM and takes no token. In the check stage it
+takes the watermark as its timestamp and ``key_ts`` and leaves the
+watermark in place. It is queued with verdict 0 and marks its target killed
+as an in-band kill does. The sequencer never flags it late.
 
 Session Table
 =============
@@ -200,32 +345,45 @@ Storage
 -------
 
 The configured, enabled and killed flags of the 256 sessions are flops,
-cleared by reset. The 128-bit ``session_entry_t`` words are in a 256 × 128
-single-port RAM built from four 256 × 32 slices. The RAM is never cleared,
-so an entry must be written before its configured flag is set, which the
-window does in one access. A beat other than a heartbeat whose session is
-on this port and configured reads its entry in the decode cycle. No other
-beat enables the RAM.
+cleared by reset. They are held in 16 rows of 16 sessions, and a row is
+loaded only when a table write or a kill mark reaches one of its sessions,
+so an idle row keeps its clock gated. The entry RAM and the token RAM are never cleared, so an
+entry must be written before its configured flag is set, which the window
+does in one access. A beat other than a heartbeat whose session is on this
+port and configured reads both RAMs in the decode cycle, unless its token
+state is forwarded. No other beat enables a RAM.
 
 Window access
 -------------
 
 The window word is ``{session_flags_t, session_entry_t}`` (131 bits, flags
-in bits 130:128). ``req`` is held until ``ack``. A write stores the flags
-and the whole entry in one RAM cycle. A read returns the flags and the
-entry in ``rdata`` during the ``ack`` cycle.
+in bits 130:128). ``req`` is held until ``ack``. Traffic owns the RAMs. A
+request is granted in the first cycle in which the decode stage holds
+neither a message that reads the entry RAM nor an injected kill. When a
+request has waited 3 cycles without a grant, TREADY is held low for one
+cycle, and no kill is injected, so that a free cycle follows. The grant
+therefore comes at most 4 cycles after ``req`` rises. The following table
+gives the rest.
 
-Traffic owns the RAM. A request is granted in the first cycle in which the
-decode stage does not read the RAM, and ``ack`` follows one cycle after the
-grant. When a request has waited 3 cycles without a grant, TREADY is held
-low for one cycle so that a free RAM cycle follows. ``ack`` therefore comes
-at most 5 cycles after ``req`` rises.
+.. table:: Window access timing
 
-A write acknowledged in cycle n applies to every beat accepted in cycle
-n-1 or later. Beats accepted earlier use the previous flags and entry. A
-write from the register block during traffic therefore takes effect at no
-defined point in the message sequence. In-band control messages are the
-replay-safe path.
+   ======= ============ ======================================================
+   Access  ``ack``      Effect
+   ======= ============ ======================================================
+   Write   grant + 1    Flags and entry RAM written in the grant cycle,
+                        ``tat`` carried down the pipeline and written in
+                        grant + 3. Applies to every beat accepted in the
+                        cycle before ``ack`` or later.
+   Read    grant + 2    ``rdata`` valid in the ``ack`` cycle. It holds the
+                        flags, entry and ``tat`` as they stand after every
+                        beat accepted before the grant cycle, kills and
+                        tokens included.
+   ======= ============ ======================================================
+
+``ack`` therefore comes at most 5 cycles after ``req`` rises for a write
+and 6 for a read. A write from the register block during traffic takes
+effect at no defined point in the message sequence. In-band control
+messages are the replay-safe path.
 
 Port Enable and Status
 ======================
@@ -234,7 +392,9 @@ A port is disabled by clearing its bit of ``cfg.port_enable``. TREADY drops
 in the same cycle. Beats already accepted still pass the pipeline and are
 queued, and the sequencer drains the FIFO as usual. ``port.active`` is
 high while the port is enabled or holds any beat, so the disable takes
-effect for ordering once the port is empty.
+effect for ordering once the port is empty. A disabled and empty port
+enables no RAM and loads no flop, except to inject a KILL_SESSION request
+or to serve a table access.
 
 When the enable rises, ``port.frontier_ts`` is taken in that cycle and sent
 down the pipeline like a heartbeat that is always valid when it is not
@@ -256,62 +416,64 @@ FIFO is empty.
 Reset
 =====
 
-``rst_n`` clears the pipeline, the FIFO, both watermarks, the session flags
-and the table handshake. While ``rst_n`` is low TREADY is low and the
-session RAM is not enabled. A table request cut by reset may or may not
-have written the RAM, and its flags are cleared in any case. Session
-entries survive reset but are unusable until the session is written again,
-because every configured flag is clear.
+``rst_n`` clears the pipeline, the FIFO, both watermarks, the session flags,
+the kill handshake and the table handshake. While ``rst_n`` is low TREADY is
+low and no RAM is enabled. A table request cut by reset may or may not have
+written the RAMs, and its flags are cleared in any case. Session entries
+survive reset but are unusable until the session is written again, because
+every configured flag is clear. A KILL_SESSION request present in the first
+cycle after reset is injected in that cycle, or in the next when the port
+is enabled, because the enable rises in the first cycle.
 
-Not Yet Built
-=============
+Implementation
+==============
 
-The following parts of the ingress function are not in this release of the
-unit.
+The unit alone was synthesized by hand, outside the make targets, with the
+project synthesis script, the slow-corner RVT libraries, the port budgets
+of the engine constraints and the 600 MHz clock. A flat wrapper turned the
+interface ports into plain ports. The following table gives the result,
+before layout and with wires estimated from fan-out.
 
-.. table:: Functions not yet built
+.. table:: Synthesis of hsm_ingress, slow corner, 600 MHz
 
-   ====================== ====================================================
-   Function               State
-   ====================== ====================================================
-   Token-bucket throttle  No THROTTLED verdict. ``refill_ts``, ``tokens``,
-                          ``burst`` and ``refill_ns`` are stored and read
-                          back through the window but not used.
-   In-band kill           A valid kill control message is queued, but the
-                          port does not set the target's killed flag.
-   APB kill injection     Not built. No kill is injected, ``cfg.kill_req``
-                          is never acknowledged and ``kill_ack`` stays low.
-   ====================== ====================================================
+   ================================== =====================================
+   Figure                             Value
+   ================================== =====================================
+   Worst setup slack                  +45 ps (token state loop)
+   Total negative slack               0
+   Cells                              14,497
+   Flops                              3,200
+   Area                               6,554 µm²
+   Macros                             2 × 256 × 32 RAM, 14 × 128 × 64
+                                      register file (12 for the FIFO)
+   ================================== =====================================
 
-The pipeline has room for these functions. The killed flags already exist
-and are written through the window. The in-band kill will set the flag in
-the check stage, in port order. An APB kill will take the accept slot in a
-cycle with TREADY low, as the frontier raise does, carry ``injected`` set
-and the watermark as ``key_ts``, and pulse ``kill_ack`` for one cycle when
-it enters the pipeline.
-
-The throttle needs a token read in the decode stage and a write-back of
-``tokens`` and ``refill_ts`` (bits 127:48 of the entry, three of the four
-RAM slices) from the push stage. A single-port RAM cannot take a read and a
-write-back in every cycle, so the token state will move to a RAM with one
-read and one write port. Back-to-back messages of one session will then be
-served by forwarding the token state of the check and push stages to the
-check stage, and a window write will update any forwarded copy of its
-session.
+Synthesis is timing driven and recovers area once a path meets the clock,
+so small changes elsewhere in the unit moved the worst slack of earlier
+runs between −41 ps and +51 ps, on the token state loop and on the path
+from the ``pop`` input into the RAM count of ``hsm_fifo_ram``. The loop
+(write-back register, bucket check, new state, write-back register) and
+the limit sum off the entry RAM are the paths to watch in layout, which has
+not been run on the unit.
 
 Verification
 ============
 
 The unit testbench (``dv/unit/ingress``) is class-based and self-checking.
-Its reference model applies the checks, the timestamp rule and the window
-write rule of this document in acceptance order and predicts every FIFO
-entry. The testbench compares each entry taken from the FIFO head with the
-model field by field. It also checks the watermark output against the
-model, the latency figures of section 3.1, line rate, the window read data
-and its bound, TREADY in reset and while disabled, and the session RAM
-access count. Concurrent assertions in ``hsm_ingress_chk`` cover the
-handshake, watermark monotonicity, ``key_ts`` order at FIFO entry, the
-invariants of an accepted message, the RAM owner and the table handshake.
+Its reference model applies the checks, the token bucket of the interface
+specification in wide signed arithmetic, the kill marks, the injected kills
+and the window write rule of this document in acceptance order, and
+predicts every FIFO entry. The testbench compares each entry taken from the
+FIFO head with the model field by field. It also checks the watermark
+output against the model, the latency figures of section 3.1, line rate,
+the window read data against the model as it stood at the read point, the
+window and kill acknowledge bounds, TREADY in reset and while disabled, the
+counter strobes against the entries taken from the FIFO, and the RAM access
+counts (one entry RAM read per configured message, one token RAM write per
+token taken or table write). Concurrent assertions in ``hsm_ingress_chk``
+cover the handshake, watermark monotonicity, ``key_ts`` order at FIFO
+entry, the invariants of an accepted message and of an injected kill, the
+RAM owner, the table handshake and the kill handshake.
 
 The following table lists the tests. All of them passed in this release.
 
@@ -332,5 +494,29 @@ The following table lists the tests. All of them passed in this release.
    ingress_csr_heavy         10   Table requests in 30% of cycles
    ingress_latency           6    Sparse beats, latency measured
    ingress_fifo_full         13   Rare pops, FIFO full
-   ingress_heartbeats        7    Heartbeats only, no SRAM access
+   ingress_heartbeats        7    Heartbeats only, no RAM access
+   ingress_throttle_edges    21   Timestamps one ns either side of the last
+                                  token; full bucket, jump past the depth,
+                                  last token, one ns short and a bucket
+                                  shallower than one token all required
+   ingress_throttle_burst    22   One session at line rate, every session
+                                  throttled
+   ingress_throttle_pair     23   Two sessions interleaved at line rate
+   ingress_throttle_rand_1   31   Random gaps, four sessions
+   ingress_throttle_rand_2   32   Short gaps, six sessions
+   ingress_throttle_rand_3   33   Long gaps, time of day near 2^64 ns
+   ingress_window_tat        24   Table writes of ``tat`` in 25% of cycles
+                                  at line rate
+   ingress_kill_inband       41   Frequent kills of busy sessions while
+                                  their orders wait in the FIFO; kills of
+                                  idle sessions, of another port and
+                                  without privilege required
+   ingress_kill_line_rate    42   Kills at line rate, two sessions
+   ingress_kill_window_race  51   Kills of one session at line rate against
+                                  table writes of it in 40% of cycles
+   ingress_apb_kill          43   KILL_SESSION under traffic and while the
+                                  port is disabled
+   ingress_apb_kill_burst    44   KILL_SESSION at line rate
+   ingress_apb_kill_reset    45   KILL_SESSION in the first cycle after each
+                                  of six resets
    ========================= ==== ============================================

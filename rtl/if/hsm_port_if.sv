@@ -21,13 +21,21 @@ interface hsm_port_if;
   // Release frontier timestamp, for raising the watermark on re-enable
   logic        [TS_W-1:0] frontier_ts;
 
+  // Counter strobes, one cycle per message written into the port FIFO
+  logic                   queued_accepted;
+  logic                   queued_rejected;
+  logic                   queued_throttled;
+
   modport ingress(
       output head_valid,
       output head,
       input pop,
       output watermark,
       output active,
-      input frontier_ts
+      input frontier_ts,
+      output queued_accepted,
+      output queued_rejected,
+      output queued_throttled
   );
 
   modport sequencer(
@@ -38,5 +46,7 @@ interface hsm_port_if;
       input active,
       output frontier_ts
   );
+
+  modport counters(input queued_accepted, input queued_rejected, input queued_throttled);
 
 endinterface

@@ -27,11 +27,18 @@ module hsm_ingress
   localparam int ACCEPT_LIMIT = PORT_FIFO_DEPTH - PIPE_MESSAGES;
   localparam int CSR_WAIT_LIMIT = 3;
   localparam int CSR_WAIT_W = 2;
-  localparam int ENTRY_SLICES = 4;
-  localparam int ENTRY_SLICE_W = SESSION_ENTRY_W / ENTRY_SLICES;
+  localparam int CONFIG_W = SESSION_ENTRY_W - TS_W;
+  localparam int CONFIG_SLICES = 2;
+  localparam int CONFIG_SLICE_W = CONFIG_W / CONFIG_SLICES;
   localparam int FLAGS_W = $bits(session_flags_t);
+  localparam int FLAG_ROWS = 16;
+  localparam int ROW_SESSIONS = SESSIONS_PER_PORT / FLAG_ROWS;
+  localparam int ROW_W = $clog2(FLAG_ROWS);
+  localparam int COLUMN_W = $clog2(ROW_SESSIONS);
   localparam logic [PORT_W-1:0] OWN_PORT = PORT_W'(PORT);
-  localparam logic [TS_W:0] FUTURE_LIMIT = (TS_W + 1)'(1) << FUTURE_LIMIT_LOG2;
+  localparam int TOD_SPLIT = (TS_W + FUTURE_LIMIT_LOG2) / 2;
+  localparam int TOD_LOW_W = TOD_SPLIT - FUTURE_LIMIT_LOG2;
+  localparam int TOD_HIGH_W = TS_W - TOD_SPLIT;
 
   // Exact 64-bit a < b; both halves are compared in parallel
   function automatic logic ts_less(logic [TS_W-1:0] a, logic [TS_W-1:0] b);
@@ -53,29 +60,42 @@ module hsm_ingress
   logic                                 enable_q;
   logic                                 raise;
 
+  // Kill injection
+  logic                                 kill_request;
+  logic                                 inject;
+  msg_t                                 kill_msg;
+  logic                                 kill_ack_q;
+
   // Accept
+  logic                                 room;
   logic                                 tvalid;
   logic                                 tready;
   logic                                 accept;
   logic                                 decode_load;
+  logic                                 body_load;
   msg_t                                 beat;
   logic                                 beat_heartbeat;
 
   // Decode stage
   logic                                 decode_valid;
   logic                                 decode_raise;
+  logic                                 decode_inject;
   logic           [                3:0] decode_type;
   logic           [           TS_W-1:0] decode_timestamp;
   logic           [           TS_W-1:0] decode_tod;
   msg_t                                 decode_body;
   msg_t                                 decode_msg;
   logic           [             TS_W:0] future_limit;
+  logic           [        TOD_LOW_W:0] tod_low_next;
+  logic           [       TOD_HIGH_W:0] tod_high_next;
+  logic           [       TOD_HIGH_W:0] tod_high;
   logic                                 decode_qty_over;
   logic                                 is_add;
   logic                                 is_cancel;
   logic                                 is_replace;
   logic                                 is_mass;
   logic                                 is_control;
+  logic                                 is_kill;
   logic                                 is_heartbeat;
   logic                                 type_known;
   logic                                 own_port;
@@ -83,6 +103,7 @@ module hsm_ingress
   session_flags_t                       flags;
   logic           [      SESSION_W-1:0] target;
   logic                                 entry_read;
+  logic                                 before_kill;
   logic           [       REASON_W-1:0] early_reason;
   logic                                 add_bad;
   logic                                 order_bad;
@@ -92,18 +113,23 @@ module hsm_ingress
   // Check stage
   logic                                 check_valid;
   logic                                 check_message;
+  logic                                 check_inject;
   logic           [           TS_W-1:0] check_timestamp;
   logic           [             TS_W:0] check_limit;
   msg_t                                 check_body;
   msg_t                                 check_msg;
+  logic           [LOCAL_SESSION_W-1:0] check_session;
   logic           [       REASON_W-1:0] check_early_reason;
+  logic                                 check_before_kill;
+  logic                                 check_killed;
+  logic                                 check_kill;
   logic                                 ahead;
   logic                                 check_field_bad;
   logic                                 check_mass_by_firm;
   logic                                 check_control;
   logic                                 check_qty_limit;
   logic                                 check_entry_read;
-  // Token state and limits wait for the throttle
+  // The token state of the entry is kept apart
   /* verilator lint_off UNUSEDSIGNAL */
   session_entry_t                       session_entry;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -114,9 +140,12 @@ module hsm_ingress
   logic                                 ts_valid;
   logic                                 firm_bad;
   logic                                 no_privilege;
+  logic                                 killed_now;
   logic           [       REASON_W-1:0] verdict;
   logic           [           TS_W-1:0] key_ts;
   port_entry_t                          check_entry;
+  logic                                 kill_cancel;
+  logic           [LOCAL_SESSION_W-1:0] check_target;
 
   // Watermarks
   logic           [           TS_W-1:0] watermark;
@@ -124,9 +153,28 @@ module hsm_ingress
   logic                                 watermark_stale;
   logic                                 drained;
 
-  // Push stage and FIFO
+  // Push stage
   logic                                 push_valid;
   port_entry_t                          push_entry;
+  logic                                 push_before_kill;
+  logic                                 push_kill;
+  logic                                 push_kill_match;
+  logic           [LOCAL_SESSION_W-1:0] push_target;
+  logic                                 push_killed;
+  logic                                 push_pass;
+  logic                                 push_throttled;
+  logic           [       REASON_W-1:0] push_verdict;
+  logic                                 kill_set;
+  logic                                 kill_keep;
+  port_entry_t                          fifo_entry;
+
+  // Kill of the last push, marked one cycle late and forwarded meanwhile
+  logic                                 last_kill;
+  logic                                 last_kill_mark;
+  logic           [LOCAL_SESSION_W-1:0] last_kill_target;
+  logic                                 kill_now;
+
+  // FIFO
   logic                                 fifo_in_ready;
   logic           [   PORT_ENTRY_W-1:0] fifo_head;
   logic                                 head_valid;
@@ -134,28 +182,39 @@ module hsm_ingress
   logic                                 pop;
   logic           [   FIFO_COUNT_W-1:0] fifo_count;
 
+  // Counter strobes
+  logic                                 queued_accepted;
+  logic                                 queued_rejected;
+  logic                                 queued_throttled;
+
   // Session table
-  session_flags_t                       session_flags      [SESSIONS_PER_PORT];
+  session_flags_t [   ROW_SESSIONS-1:0] session_flags      [FLAG_ROWS];
+  session_flags_t [   ROW_SESSIONS-1:0] row_next           [FLAG_ROWS];
+  logic           [      FLAG_ROWS-1:0] row_load;
+  session_flags_t                       read_flags;
   logic                                 table_req;
   logic                                 table_write;
   logic           [LOCAL_SESSION_W-1:0] table_addr;
   session_flags_t                       table_wflags;
   logic                                 csr_grant;
+  logic                                 csr_write;
+  logic                                 csr_busy;
   logic                                 csr_ack;
+  logic                                 csr_read_check;
+  logic                                 csr_read_ack;
+  logic                                 table_ack;
   logic           [     CSR_WAIT_W-1:0] csr_wait;
   logic                                 csr_waiting;
   logic                                 csr_urgent;
-  session_flags_t                       csr_flags;
+  logic           [       CONFIG_W-1:0] csr_config;
+  logic                                 window_read_done;
+  logic           [           TS_W-1:0] window_read_tat;
   logic                                 ram_ce;
-  logic           [   ENTRY_SLICES-1:0] ram_we;
+  logic           [  CONFIG_SLICES-1:0] ram_we;
   logic           [LOCAL_SESSION_W-1:0] ram_addr;
-  logic           [SESSION_ENTRY_W-1:0] ram_rdata;
+  logic           [       CONFIG_W-1:0] ram_rdata;
 
-  // Kill handshake
-  logic                                 kill_inject;
-  logic                                 kill_ack_q;
-
-  // Inputs read only by the bound checker or not used yet
+  // Inputs read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                 unused;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -180,17 +239,48 @@ module hsm_ingress
   assign raise = rst_n && enable && !enable_q;
 
   // ==========================================================================
+  // Kill injection
+  // ==========================================================================
+
+  // A KILL_SESSION request takes the beat slot of a cycle with TREADY low.
+  // It yields to a raise and to a table access that has waited its limit,
+  // and it is held off in the cycle of its own acknowledge, while the
+  // register block still shows the request.
+  assign room = fifo_count < FIFO_COUNT_W'(ACCEPT_LIMIT);
+  assign kill_request = cfg.kill_req[PORT];
+  assign inject = rst_n && kill_request && !kill_ack_q && !raise && !csr_urgent && room;
+
+  always_comb begin
+    kill_msg          = '0;
+    kill_msg.msg_type = MSG_CONTROL;
+    kill_msg.session  = cfg.kill_session;
+    kill_msg.action   = CTL_KILL_SESSION;
+    kill_msg.injected = 1'b1;
+    kill_msg.order_id = ORDER_ID_FIELD_W'(cfg.kill_session);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_ack_q <= 1'b0;
+    end else if (kill_ack_q || inject) begin
+      kill_ack_q <= inject;
+    end
+  end
+
+  assign kill_ack = kill_ack_q;
+
+  // ==========================================================================
   // Accept
   // ==========================================================================
 
-  assign tready = rst_n && enable && enable_q && (fifo_count < FIFO_COUNT_W'(ACCEPT_LIMIT))
-      && !(csr_urgent && !csr_grant);
+  assign tready = rst_n && enable && enable_q && room && !(csr_urgent && !csr_grant) && !inject;
   assign axis.tready = tready;
   assign tvalid = axis.tvalid;
   assign accept = tvalid && tready;
-  assign decode_load = accept || raise;
+  assign decode_load = accept || raise || inject;
   assign beat = msg_t'(axis.tdata);
   assign beat_heartbeat = beat.msg_type == MSG_HEARTBEAT;
+  assign body_load = (accept && !beat_heartbeat) || inject;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -205,15 +295,16 @@ module hsm_ingress
   always_ff @(posedge clk) begin
     if (decode_load) begin
       decode_raise     <= raise;
-      decode_type      <= beat.msg_type;
+      decode_inject    <= inject;
+      decode_type      <= inject ? MSG_CONTROL : beat.msg_type;
       decode_timestamp <= raise ? port.frontier_ts : beat.timestamp;
       decode_tod       <= tod;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (accept && !beat_heartbeat) begin
-      decode_body     <= beat;
+    if (body_load) begin
+      decode_body     <= inject ? kill_msg : beat;
       decode_qty_over <= beat.quantity > cfg.max_quantity;
     end
   end
@@ -234,30 +325,34 @@ module hsm_ingress
   assign is_replace = decode_msg.msg_type == MSG_REPLACE;
   assign is_mass = decode_msg.msg_type == MSG_MASS_CANCEL;
   assign is_control = decode_msg.msg_type == MSG_CONTROL;
+  assign is_kill = is_control && (decode_msg.action == CTL_KILL_SESSION);
   assign is_heartbeat = (decode_type == MSG_HEARTBEAT) || decode_raise;
   assign type_known = is_add || is_cancel || is_replace || is_mass || is_control;
 
   // Session flags
   assign own_port = decode_msg.session[SESSION_W-1-:PORT_W] == OWN_PORT;
   assign local_session = decode_msg.session[LOCAL_SESSION_W-1:0];
-  assign flags = session_flags[local_session];
+  assign flags = session_flags[local_session[LOCAL_SESSION_W-1-:ROW_W]][local_session[COLUMN_W-1:0]];
   assign target = msg_target(decode_msg);
 
-  assign entry_read = rst_n && decode_valid && !is_heartbeat && own_port && flags.configured;
+  // An injected kill passes no check and reads no entry
+  assign entry_read = rst_n && decode_valid && !is_heartbeat && !decode_inject && own_port
+      && flags.configured;
 
+  // Reasons ahead of the killed check, then the disabled check. The killed
+  // check itself is finished in the check stage, where kills still in the
+  // pipeline are forwarded.
   always_comb begin
+    before_kill = 1'b1;
     if (!type_known) begin
       early_reason = RSN_UNKNOWN_TYPE;
     end else if (!own_port) begin
       early_reason = RSN_WRONG_PORT;
     end else if (!flags.configured) begin
       early_reason = RSN_SESSION_UNCONFIGURED;
-    end else if (flags.killed) begin
-      early_reason = RSN_SESSION_KILLED;
-    end else if (!flags.enabled) begin
-      early_reason = RSN_SESSION_DISABLED;
     end else begin
-      early_reason = RSN_NONE;
+      before_kill  = 1'b0;
+      early_reason = flags.enabled ? RSN_NONE : RSN_SESSION_DISABLED;
     end
   end
 
@@ -272,13 +367,17 @@ module hsm_ingress
 
   assign control_bad = is_control && ((decode_msg.action == 2'd3)
       || ((decode_msg.action == CTL_SET_REFERENCE) && decode_msg.scope)
-      || ((decode_msg.action == CTL_KILL_SESSION) && (target[SESSION_W-1-:PORT_W] != OWN_PORT)));
+      || (is_kill && (target[SESSION_W-1-:PORT_W] != OWN_PORT)));
 
   assign mass_session_bad = is_mass && (decode_msg.scope == SCOPE_SESSION)
       && (target != decode_msg.session);
 
-  // Future limit, carried to 65 bits so it cannot wrap
-  assign future_limit = {1'b0, decode_tod} + FUTURE_LIMIT;
+  // Future limit, carried to 65 bits so it cannot wrap. Only bits 63:30
+  // change, and their two halves are incremented side by side.
+  assign tod_low_next = {1'b0, decode_tod[TOD_SPLIT-1:FUTURE_LIMIT_LOG2]} + 1'b1;
+  assign tod_high_next = {1'b0, decode_tod[TS_W-1:TOD_SPLIT]} + 1'b1;
+  assign tod_high = tod_low_next[TOD_LOW_W] ? tod_high_next : {1'b0, decode_tod[TS_W-1:TOD_SPLIT]};
+  assign future_limit = {tod_high, tod_low_next[TOD_LOW_W-1:0], decode_tod[FUTURE_LIMIT_LOG2-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -291,6 +390,7 @@ module hsm_ingress
   always_ff @(posedge clk) begin
     if (decode_valid) begin
       check_message   <= !is_heartbeat;
+      check_inject    <= decode_inject;
       check_timestamp <= decode_timestamp;
       check_limit     <= decode_raise ? '1 : future_limit;
     end
@@ -299,7 +399,11 @@ module hsm_ingress
   always_ff @(posedge clk) begin
     if (decode_valid && !is_heartbeat) begin
       check_body         <= decode_msg;
+      check_session      <= local_session;
       check_early_reason <= early_reason;
+      check_before_kill  <= before_kill;
+      check_killed       <= flags.killed || kill_now;
+      check_kill         <= is_kill || decode_inject;
       check_field_bad    <= add_bad || order_bad || control_bad || mass_session_bad;
       check_mass_by_firm <= is_mass && (decode_msg.scope == SCOPE_FIRM);
       check_control      <= is_control;
@@ -312,13 +416,8 @@ module hsm_ingress
   // Check stage
   // ==========================================================================
 
-  always_comb begin
-    check_msg           = check_body;
-    check_msg.timestamp = check_timestamp;
-  end
-
   // Session entry, or zero for a session this port does not hold
-  assign session_entry = session_entry_t'(ram_rdata);
+  assign session_entry = session_entry_t'({TS_W'(0), ram_rdata});
   assign entry_firm = check_entry_read ? session_entry.firm : '0;
   assign entry_priv_control = check_entry_read && session_entry.priv_control;
   assign entry_priv_firm = check_entry_read && session_entry.priv_firm;
@@ -326,14 +425,23 @@ module hsm_ingress
   // Both compares run side by side, each split into 32-bit halves
   assign behind = ts_less(check_timestamp, watermark);
   assign ahead = !check_limit[TS_W] && ts_less(check_limit[TS_W-1:0], check_timestamp);
-  assign ts_valid = !behind && !ahead;
+  assign ts_valid = !behind && !ahead && !check_inject;
 
-  assign firm_bad = check_mass_by_firm && (msg_target(check_msg) != entry_firm);
+  assign firm_bad = check_mass_by_firm && (msg_target(check_body) != entry_firm);
   assign no_privilege = (check_control && !entry_priv_control)
       || (check_mass_by_firm && !entry_priv_firm);
 
+  // A kill two places ahead sets its flag after this message read the flags
+  assign killed_now = check_killed || (last_kill_mark && (last_kill_target == check_session));
+
   always_comb begin
-    if (check_early_reason != RSN_NONE) begin
+    if (check_inject) begin
+      verdict = RSN_NONE;
+    end else if (check_before_kill) begin
+      verdict = check_early_reason;
+    end else if (killed_now) begin
+      verdict = RSN_SESSION_KILLED;
+    end else if (check_early_reason != RSN_NONE) begin
       verdict = check_early_reason;
     end else if (behind) begin
       verdict = RSN_TS_BEHIND;
@@ -350,17 +458,28 @@ module hsm_ingress
     end
   end
 
+  // An injected kill is ordered at the watermark and leaves it in place
   assign key_ts = ts_valid ? check_timestamp : watermark;
 
   always_comb begin
-    check_entry             = '0;
-    check_entry.key_ts      = key_ts;
-    check_entry.priv_firm   = entry_priv_firm;
-    check_entry.firm        = entry_firm;
-    check_entry.msg         = check_msg;
-    check_entry.msg.verdict = verdict;
-    check_entry.msg.late    = 1'b0;
+    check_msg             = check_body;
+    check_msg.timestamp   = check_inject ? watermark : check_timestamp;
+    check_msg.verdict     = verdict;
+    check_msg.late        = 1'b0;
+    check_msg.injected    = check_inject;
+    check_entry           = '0;
+    check_entry.key_ts    = key_ts;
+    check_entry.injected  = check_inject;
+    check_entry.priv_firm = entry_priv_firm;
+    check_entry.firm      = entry_firm;
+    check_entry.msg       = check_msg;
   end
+
+  // A table write of the target granted while a kill is in this stage
+  // comes after the kill in port order, but the kill would mark the flag
+  // later than the write. The kill gives up its mark instead.
+  assign check_target = msg_target(check_body) [LOCAL_SESSION_W-1:0];
+  assign kill_cancel  = csr_write && (table_addr == check_target);
 
   // ==========================================================================
   // Watermarks
@@ -400,7 +519,7 @@ module hsm_ingress
   assign port.watermark = watermark_out;
 
   // ==========================================================================
-  // Push stage and port FIFO
+  // Push stage
   // ==========================================================================
 
   always_ff @(posedge clk) begin
@@ -414,8 +533,83 @@ module hsm_ingress
   always_ff @(posedge clk) begin
     if (check_valid && check_message) begin
       push_entry <= check_entry;
+      push_before_kill <= check_before_kill;
+      push_kill <= check_kill && !kill_cancel;
+      push_target <= check_target;
+      push_kill_match <= push_valid && push_kill && (push_target == check_session);
     end
   end
+
+  // The kill just ahead is in the write-back stage, so its flag comes too
+  // late for this message and is forwarded
+  assign push_killed = push_kill_match && last_kill && !push_before_kill && !push_entry.injected;
+
+  // Throttle, last of the checks
+  assign push_pass = push_valid && !push_entry.injected && !push_killed
+      && (push_entry.msg.verdict == RSN_NONE);
+
+  hsm_ingress_throttle u_throttle (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .decode_message  (entry_read),
+      .message_session (local_session),
+      .decode_window   (csr_grant),
+      .window_write    (table_write),
+      .window_offer    (table_req && table_write && !csr_busy),
+      .window_session  (table_addr),
+      .window_tat      (session_table.wdata[SESSION_ENTRY_W-1-:TS_W]),
+      .check_timestamp (check_timestamp),
+      .check_interval  (session_entry.interval),
+      .check_depth     (session_entry.depth),
+      .push_pass       (push_pass),
+      .push_reject     (push_throttled),
+      .window_read_done(window_read_done),
+      .window_read_tat (window_read_tat)
+  );
+
+  always_comb begin
+    if (push_killed) begin
+      push_verdict = RSN_SESSION_KILLED;
+    end else if (push_throttled) begin
+      push_verdict = RSN_THROTTLED;
+    end else begin
+      push_verdict = push_entry.msg.verdict;
+    end
+  end
+
+  always_comb begin
+    fifo_entry             = push_entry;
+    fifo_entry.msg.verdict = push_verdict;
+  end
+
+  // An accepted kill marks its target one cycle after it enters the FIFO.
+  // A table write of the target in this cycle comes later in port order,
+  // so the kill then leaves the flag alone, but it still reaches the
+  // message right behind it, which came before the write.
+  assign kill_set  = push_valid && push_kill && (push_verdict == RSN_NONE);
+  assign kill_keep = !(csr_write && (table_addr == push_target));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_kill      <= 1'b0;
+      last_kill_mark <= 1'b0;
+    end else if (last_kill || kill_set) begin
+      last_kill      <= kill_set;
+      last_kill_mark <= kill_set && kill_keep;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (kill_set) begin
+      last_kill_target <= push_target;
+    end
+  end
+
+  assign kill_now = last_kill_mark && (last_kill_target == local_session);
+
+  // ==========================================================================
+  // Port FIFO
+  // ==========================================================================
 
   hsm_fifo_ram #(
       .WIDTH  (PORT_ENTRY_W),
@@ -426,7 +620,7 @@ module hsm_ingress
       .rst_n    (rst_n),
       .in_valid (push_valid),
       .in_ready (fifo_in_ready),
-      .in_data  (push_entry),
+      .in_data  (fifo_entry),
       .out_valid(head_valid),
       .out_ready(pop),
       .out_data (fifo_head),
@@ -437,6 +631,26 @@ module hsm_ingress
   assign port.head_valid = head_valid;
   assign head = port_entry_t'(fifo_head);
   assign port.head = head;
+
+  // ==========================================================================
+  // Counter strobes
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued_accepted  <= 1'b0;
+      queued_rejected  <= 1'b0;
+      queued_throttled <= 1'b0;
+    end else if (push_valid || queued_accepted || queued_rejected) begin
+      queued_accepted  <= push_valid && (push_verdict == RSN_NONE);
+      queued_rejected  <= push_valid && (push_verdict != RSN_NONE);
+      queued_throttled <= push_valid && push_throttled;
+    end
+  end
+
+  assign port.queued_accepted = queued_accepted;
+  assign port.queued_rejected = queued_rejected;
+  assign port.queued_throttled = queued_throttled;
 
   // ==========================================================================
   // Status
@@ -454,11 +668,16 @@ module hsm_ingress
   assign table_addr = session_table.addr;
   assign table_wflags = session_flags_t'(session_table.wdata[SESSION_ENTRY_W+:FLAGS_W]);
 
-  // Traffic has the RAM first. A request takes the first cycle without a
-  // message read, and after CSR_WAIT_LIMIT cycles TREADY drops for one cycle
-  // to make such a cycle.
-  assign csr_grant = rst_n && table_req && !csr_ack && !entry_read;
-  assign csr_waiting = table_req && !csr_ack && !csr_grant;
+  // Traffic has the RAMs first. A request takes the first cycle without a
+  // message read or an injected kill in the decode stage, and after
+  // CSR_WAIT_LIMIT cycles TREADY drops for one cycle to make such a cycle.
+  // A read follows the token state down to the push stage before its
+  // acknowledge.
+  assign csr_busy = csr_ack || csr_read_ack;
+  assign csr_grant = rst_n && table_req && !csr_busy && !entry_read
+      && !(decode_valid && decode_inject);
+  assign csr_write = csr_grant && table_write;
+  assign csr_waiting = table_req && !csr_busy && !csr_grant;
   assign csr_urgent = csr_wait == CSR_WAIT_W'(CSR_WAIT_LIMIT);
 
   always_ff @(posedge clk) begin
@@ -477,62 +696,85 @@ module hsm_ingress
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (csr_grant && !table_write) begin
-      csr_flags <= session_flags[table_addr];
-    end
-  end
+  assign csr_read_check = csr_ack && !table_write;
 
-  assign session_table.ack   = csr_ack;
-  assign session_table.rdata = {csr_flags, ram_rdata};
-
-  // Flags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < SESSIONS_PER_PORT; i++) begin
-        session_flags[i] <= '0;
-      end
-    end else if (csr_grant && table_write) begin
-      session_flags[table_addr] <= table_wflags;
+      csr_read_ack <= 1'b0;
+    end else if (csr_read_ack || csr_read_check) begin
+      csr_read_ack <= csr_read_check;
     end
   end
 
-  // Entry RAM
+  assign table_ack = (csr_ack && table_write) || csr_read_ack;
+
+  // The entry words of a read are kept because traffic reuses the RAM
+  always_ff @(posedge clk) begin
+    if (csr_read_check) begin
+      csr_config <= ram_rdata;
+    end
+  end
+
+  assign session_table.ack = table_ack;
+
+  // A read returns the flags and token state as they stand after every
+  // beat accepted before its grant
+  always_comb begin
+    read_flags = session_flags[table_addr[LOCAL_SESSION_W-1-:ROW_W]][table_addr[COLUMN_W-1:0]];
+    read_flags.killed = read_flags.killed || (last_kill_mark && (last_kill_target == table_addr));
+  end
+
+  assign session_table.rdata = {read_flags, window_read_tat, csr_config};
+
+  // Flags. A table write and a kill mark of one session in one cycle leave
+  // the table's value, because the kill was accepted first. The flags are
+  // held in rows of 16 sessions with one enable a row, so that synthesis
+  // gates the clock of a row that is not written.
+  always_comb begin
+    for (int r = 0; r < FLAG_ROWS; r++) begin
+      row_next[r] = session_flags[r];
+      row_load[r] = 1'b0;
+      for (int c = 0; c < ROW_SESSIONS; c++) begin
+        if (csr_write && (table_addr == LOCAL_SESSION_W'(r * ROW_SESSIONS + c))) begin
+          row_next[r][c] = table_wflags;
+          row_load[r]    = 1'b1;
+        end else if (last_kill_mark
+                     && (last_kill_target == LOCAL_SESSION_W'(r * ROW_SESSIONS + c))) begin
+          row_next[r][c].killed = 1'b1;
+          row_load[r]           = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < FLAG_ROWS; i++) begin
+      if (!rst_n) begin
+        session_flags[i] <= '0;
+      end else if (row_load[i]) begin
+        session_flags[i] <= row_next[i];
+      end
+    end
+  end
+
+  // Entry RAM, the words below the token state
   assign ram_ce   = entry_read || csr_grant;
-  assign ram_we   = (csr_grant && table_write) ? '1 : '0;
+  assign ram_we   = csr_write ? '1 : '0;
   assign ram_addr = csr_grant ? table_addr : local_session;
 
   hsm_ram_sp #(
       .DEPTH  (SESSIONS_PER_PORT),
-      .SLICE_W(ENTRY_SLICE_W),
-      .SLICES (ENTRY_SLICES)
+      .SLICE_W(CONFIG_SLICE_W),
+      .SLICES (CONFIG_SLICES)
   ) u_session_ram (
       .clk  (clk),
       .ce   (ram_ce),
       .we   (ram_we),
       .addr (ram_addr),
-      .wdata(session_table.wdata[SESSION_ENTRY_W-1:0]),
+      .wdata(session_table.wdata[CONFIG_W-1:0]),
       .rdata(ram_rdata)
   );
 
-  // ==========================================================================
-  // Kill handshake
-  // ==========================================================================
-
-  // The APB kill is not injected by this unit yet, so no request is
-  // acknowledged and kill_ack stays low.
-  assign kill_inject = 1'b0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      kill_ack_q <= 1'b0;
-    end else if (kill_ack_q || kill_inject) begin
-      kill_ack_q <= kill_inject && cfg.kill_req[PORT];
-    end
-  end
-
-  assign kill_ack = kill_ack_q;
-
-  assign unused   = ^{axis.tlast, cfg.run, cfg.kill_session, fifo_in_ready};
+  assign unused = ^{axis.tlast, cfg.run, fifo_in_ready, window_read_done};
 
 endmodule

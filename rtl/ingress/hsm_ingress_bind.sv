@@ -6,7 +6,7 @@ bind hsm_ingress hsm_ingress_chk #(
     .PORT        (PORT),
     .FIFO_COUNT_W(FIFO_COUNT_W),
     .ACCEPT_LIMIT(ACCEPT_LIMIT),
-    .CSR_ACK_MAX (CSR_WAIT_LIMIT + 2)
+    .CSR_ACK_MAX (CSR_WAIT_LIMIT + 3)
 ) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -19,7 +19,7 @@ bind hsm_ingress hsm_ingress_chk #(
     .decode_raise (decode_raise),
     .decode_type  (decode_msg.msg_type),
     .push_valid   (push_valid),
-    .push_entry   (push_entry),
+    .push_entry   (fifo_entry),
     .watermark    (watermark),
     .watermark_out(watermark_out),
     .head_valid   (head_valid),
@@ -30,6 +30,10 @@ bind hsm_ingress hsm_ingress_chk #(
     .entry_read   (entry_read),
     .csr_grant    (csr_grant),
     .table_req    (table_req),
-    .table_ack    (csr_ack),
+    .table_write  (table_write),
+    .table_ack    (table_ack),
+    .read_done    (window_read_done),
+    .kill_req     (kill_request),
+    .inject       (inject),
     .kill_ack     (kill_ack)
 );

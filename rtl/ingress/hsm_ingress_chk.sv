@@ -8,7 +8,7 @@ module hsm_ingress_chk
     parameter int PORT         = 0,
     parameter int FIFO_COUNT_W = 9,
     parameter int ACCEPT_LIMIT = 253,
-    parameter int CSR_ACK_MAX  = 5
+    parameter int CSR_ACK_MAX  = 6
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -32,7 +32,11 @@ module hsm_ingress_chk
     input logic                           entry_read,
     input logic                           csr_grant,
     input logic                           table_req,
+    input logic                           table_write,
     input logic                           table_ack,
+    input logic                           read_done,
+    input logic                           kill_req,
+    input logic                           inject,
     input logic                           kill_ack
 );
 
@@ -117,14 +121,23 @@ module hsm_ingress_chk
   else $error("heartbeat entered the port FIFO");
 
   a_engine_bits :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> !pushed.late && !push_entry.injected)
-  else $error("late or injected set at ingress");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid |-> !pushed.late && (pushed.injected == push_entry.injected))
+  else $error("late set, or the two injected bits differ, at ingress");
+
+  a_injected_kill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid && push_entry.injected |-> (pushed.msg_type == MSG_CONTROL)
+      && (pushed.action == CTL_KILL_SESSION) && (pushed.verdict == RSN_NONE)
+      && (pushed.order_id[SESSION_W-1:0] == pushed.session) && (pushed.client_id == '0)
+      && (push_entry.key_ts == pushed.timestamp))
+  else $error("injected kill malformed");
 
   a_verdict_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       push_valid |-> pushed.verdict inside {RSN_NONE, RSN_UNKNOWN_TYPE, RSN_WRONG_PORT,
       RSN_SESSION_UNCONFIGURED, RSN_SESSION_DISABLED, RSN_SESSION_KILLED, RSN_NO_PRIVILEGE,
-      RSN_BAD_FIELD, RSN_TS_BEHIND, RSN_TS_AHEAD, RSN_QTY_LIMIT})
+      RSN_BAD_FIELD, RSN_THROTTLED, RSN_TS_BEHIND, RSN_TS_AHEAD, RSN_QTY_LIMIT})
   else $error("verdict outside the ingress reasons");
 
   a_invalid_key :
@@ -212,6 +225,10 @@ module hsm_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n) table_ack |-> table_req ##1 !table_ack)
   else $error("table ack without a held request");
 
+  a_read_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) table_ack && !table_write |-> read_done)
+  else $error("table read acknowledged away from its token state");
+
   a_ack_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       table_req && !table_ack |-> ##[1:CSR_ACK_MAX] table_ack)
@@ -224,5 +241,13 @@ module hsm_ingress_chk
   a_kill_ack_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) kill_ack |=> !kill_ack)
   else $error("kill_ack held");
+
+  a_kill_ack_request :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_ack |-> kill_req)
+  else $error("kill_ack without a request");
+
+  a_inject_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) inject |-> !tready && kill_req)
+  else $error("kill injected beside a beat or without a request");
 
 endmodule

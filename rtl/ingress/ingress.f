@@ -1,1 +1,2 @@
+rtl/ingress/hsm_ingress_throttle.sv
 rtl/ingress/hsm_ingress.sv

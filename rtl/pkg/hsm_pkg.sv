@@ -107,7 +107,8 @@ package hsm_pkg;
   // ==========================================================================
 
   // The layout is the same for every type; a field a type does not use is
-  // ignored. verdict and late are written by the engine for the journal.
+  // ignored. verdict, late and injected are written by the engine for the
+  // journal.
   // The mass-cancel and kill target sits in order_id[11:0].
   typedef struct packed {
     logic [CLIENT_ID_W-1:0]      client_id;   // [255:208]
@@ -116,7 +117,8 @@ package hsm_pkg;
     logic [PRICE_W-1:0]          price;       // [159:128]
     logic [TS_W-1:0]             timestamp;   // [127:64]
     logic [QTY_W-1:0]            display;     // [63:48]
-    logic [3:0]                  reserved;    // [47:44]
+    logic [2:0]                  reserved;    // [47:45]
+    logic                        injected;    // [44]
     logic [1:0]                  phase;       // [43:42]
     logic [1:0]                  action;      // [41:40]
     logic                        scope;       // [39]
@@ -195,17 +197,21 @@ package hsm_pkg;
   // Session and instrument tables
   // ==========================================================================
 
+  // Throttle interval and depth count units of 2^THROTTLE_UNIT_LOG2 ns
+  localparam int INTERVAL_W = 20;
+  localparam int DEPTH_W = 28;
+  localparam int THROTTLE_UNIT_LOG2 = 4;
+
   // Enable, killed and configured bits of every session are flops in the
-  // ingress unit; the rest of the entry is a RAM word.
+  // ingress unit; the rest of the entry is RAM.
   typedef struct packed {
-    logic [TS_W-1:0]   refill_ts;     // [127:64] token state
-    logic [QTY_W-1:0]  tokens;        // [63:48]  token state
-    logic [QTY_W-1:0]  burst;         // [47:32]
-    logic [QTY_W-1:0]  refill_ns;     // [31:16]  ns per token, 0 = no throttle
-    logic [1:0]        reserved;      // [15:14]
-    logic              priv_firm;     // [13]
-    logic              priv_control;  // [12]
-    logic [FIRM_W-1:0] firm;          // [11:0]
+    logic [TS_W-1:0]       tat;           // [127:64] token state
+    logic [DEPTH_W-1:0]    depth;         // [63:36]
+    logic [INTERVAL_W-1:0] interval;      // [35:16]  0 = no throttle
+    logic [1:0]            reserved;      // [15:14]
+    logic                  priv_firm;     // [13]
+    logic                  priv_control;  // [12]
+    logic [FIRM_W-1:0]     firm;          // [11:0]
   } session_entry_t;
 
   localparam int SESSION_ENTRY_W = $bits(session_entry_t);

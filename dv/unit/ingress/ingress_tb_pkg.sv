@@ -13,7 +13,9 @@ package ingress_tb_pkg;
   // Latency and limits of the ingress unit
   localparam int LATENCY = 6;
   localparam int HEARTBEAT_LATENCY = 4;
-  localparam int CSR_ACK_MAX = 5;
+  localparam int CSR_ACK_MAX = 6;
+  localparam int KILL_ACK_MAX = 3;
+  localparam int READ_LAG = 2;
 
   // ==========================================================================
   // Reference model
@@ -37,6 +39,20 @@ package ingress_tb_pkg;
     longint unsigned        raises;
     longint unsigned        reasons          [ 32];
 
+    // Throttle and kill counts
+    longint unsigned        tokens_taken;
+    longint unsigned        bucket_full;
+    longint unsigned        bucket_jump;
+    longint unsigned        bucket_last_token;
+    longint unsigned        bucket_short;
+    longint unsigned        bucket_never;
+    longint unsigned        kills_set;
+    longint unsigned        kills_idle;
+    longint unsigned        kills_refused        [ 32];
+    longint unsigned        injected;
+    longint unsigned        killed_behind;
+    int unsigned            queued_by_session    [256];
+
     function new(int unsigned port_number);
       port = port_number;
       foreach (entry_known[i]) entry_known[i] = 1'b0;
@@ -46,7 +62,52 @@ package ingress_tb_pkg;
     function void reset();
       watermark = '0;
       foreach (flags[i]) flags[i] = '0;
+      foreach (queued_by_session[i]) queued_by_session[i] = 0;
       expected.delete();
+    endfunction
+
+    // Token bucket of one session, kept as the time at which it is full
+    // again. Every quantity is a signed value wide enough to hold any sum.
+    function bit bucket_take(int index, bit [63:0] timestamp);
+      logic signed [71:0] tat;
+      logic signed [71:0] now;
+      logic signed [71:0] spacing;
+      logic signed [71:0] depth;
+      logic signed [71:0] debt;
+      tat = 72'(entries[index].tat);
+      now = 72'(timestamp);
+      spacing = 72'(entries[index].interval) * 72'sd16;
+      depth = 72'(entries[index].depth) * 72'sd16;
+      debt = tat - now;
+      if (debt < 0) debt = 0;
+      if (spacing > depth) bucket_never++;
+      if (debt + spacing <= depth) begin
+        tokens_taken++;
+        if (debt == 0) bucket_full++;
+        if (now - tat > depth) bucket_jump++;
+        if (debt + spacing == depth && debt != 0) bucket_last_token++;
+        entries[index].tat = 64'(((tat > now) ? tat : now) + spacing);
+        return 1'b1;
+      end
+      if (debt + spacing == depth + 1) bucket_short++;
+      return 1'b0;
+    endfunction
+
+    // KILL_SESSION, injected in port order at the watermark
+    function void inject(bit [11:0] session);
+      port_entry_t entry;
+      entry = '0;
+      entry.msg.msg_type = MSG_CONTROL;
+      entry.msg.session = session;
+      entry.msg.action = CTL_KILL_SESSION;
+      entry.msg.order_id = 32'(session);
+      entry.msg.injected = 1'b1;
+      entry.msg.timestamp = watermark;
+      entry.key_ts = watermark;
+      entry.injected = 1'b1;
+      expected.push_back(entry);
+      flags[session[7:0]].killed = 1'b1;
+      injected++;
     endfunction
 
     function void table_write(int addr, bit [TABLE_DATA_W-1:0] data);
@@ -147,9 +208,24 @@ package ingress_tb_pkg;
       else if (privilege_missing(m, e)) reason = RSN_NO_PRIVILEGE;
       else if ((m.msg_type == 4'd1 || m.msg_type == 4'd3) && m.quantity > max_quantity)
         reason = RSN_QTY_LIMIT;
+      else if (e.interval != 0 && !bucket_take(local_index, m.timestamp)) reason = RSN_THROTTLED;
       else reason = RSN_NONE;
 
       reasons[reason]++;
+      if (own && reason == RSN_SESSION_KILLED && queued_by_session[local_index] != 0) begin
+        killed_behind++;
+      end
+
+      // An accepted kill marks its target in port order
+      if (m.msg_type == 4'd6 && m.action == CTL_KILL_SESSION) begin
+        if (reason == RSN_NONE) begin
+          kills_set++;
+          if (queued_by_session[m.order_id[7:0]] == 0) kills_idle++;
+          flags[m.order_id[7:0]].killed = 1'b1;
+        end else begin
+          kills_refused[reason]++;
+        end
+      end
 
       entry = '0;
       entry.key_ts = ts_ok ? m.timestamp : watermark;
@@ -159,7 +235,9 @@ package ingress_tb_pkg;
       entry.msg = m;
       entry.msg.verdict = reason;
       entry.msg.late = 1'b0;
+      entry.msg.injected = 1'b0;
       expected.push_back(entry);
+      if (own) queued_by_session[local_index]++;
 
       if (ts_ok) watermark = m.timestamp;
     endfunction
@@ -190,6 +268,15 @@ package ingress_tb_pkg;
     bit require_latency = 0;
     bit require_full = 0;
     int tod_region = 0;
+    int pool_size = 16;
+    int throttle_pct = 50;
+    int kill_pct = 0;
+    int apb_kill_pct = 0;
+    bit kill_after_reset = 0;
+    bit settle = 0;
+    bit require_throttle = 0;
+    bit require_kills = 0;
+    bit require_throttled = 0;
 
     function void read_plusargs();
       burst = $test$plusargs("burst");
@@ -197,6 +284,11 @@ package ingress_tb_pkg;
       require_reasons = $test$plusargs("require_reasons");
       require_latency = $test$plusargs("require_latency");
       require_full = $test$plusargs("require_full");
+      kill_after_reset = $test$plusargs("kill_after_reset");
+      settle = $test$plusargs("settle");
+      require_throttle = $test$plusargs("require_edges");
+      require_kills = $test$plusargs("require_kills");
+      require_throttled = $test$plusargs("require_throttled");
       if (burst) begin
         gap_pct   = 0;
         pop_pct   = 100;
@@ -215,6 +307,10 @@ package ingress_tb_pkg;
       void'($value$plusargs("toggle=%d", toggle_pct));
       void'($value$plusargs("quantity_change=%d", quantity_change_pct));
       void'($value$plusargs("tod_region=%d", tod_region));
+      void'($value$plusargs("pool=%d", pool_size));
+      void'($value$plusargs("throttle=%d", throttle_pct));
+      void'($value$plusargs("kill=%d", kill_pct));
+      void'($value$plusargs("apb_kill=%d", apb_kill_pct));
     endfunction
   endclass
 
@@ -240,9 +336,17 @@ package ingress_tb_pkg;
       return $urandom_range(99) < pct;
     endfunction
 
-    function bit [TABLE_DATA_W-1:0] random_table_word();
+    function int pool_index();
+      return pool[$urandom_range(settings.pool_size - 1)];
+    endfunction
+
+    // Buckets of 1 to 8 tokens, 16 ns to 1 us apart, now and then one that
+    // never holds a token, with the state near the time of day, far ahead,
+    // far behind or at the top of the range
+    function bit [TABLE_DATA_W-1:0] random_table_word(bit [63:0] tod);
       session_flags_t f;
       session_entry_t e;
+      int             r;
       f.configured = chance(88);
       f.enabled = chance(88);
       f.killed = chance(8);
@@ -250,6 +354,20 @@ package ingress_tb_pkg;
       e.firm = 12'($urandom_range(3));
       e.priv_control = chance(75);
       e.priv_firm = chance(60);
+      if (!chance(settings.throttle_pct)) begin
+        e.interval = '0;
+      end else begin
+        e.interval = INTERVAL_W'(chance(80) ? $urandom_range(64, 1) : $urandom_range((1 << 20) - 1, 1));
+        r = $urandom_range(99);
+        if (r < 80) e.depth = DEPTH_W'(e.interval * $urandom_range(8, 1));
+        else if (r < 90) e.depth = DEPTH_W'(e.interval) - DEPTH_W'($urandom_range(1));
+        else e.depth = DEPTH_W'($urandom);
+      end
+      r = $urandom_range(99);
+      if (r < 60) e.tat = tod + 64'($urandom_range(4000)) - 64'd2000;
+      else if (r < 70) e.tat = '0;
+      else if (r < 80) e.tat = tod + 64'($urandom_range(1 << 30));
+      else if (r < 85) e.tat = 64'hffff_ffff_ffff_ffff - 64'($urandom_range(64));
       return {f, e};
     endfunction
 
@@ -287,10 +405,11 @@ package ingress_tb_pkg;
 
     function msg_t make(bit [63:0] tod, bit [63:0] hint_watermark, bit [15:0] max_quantity,
                         ingress_model model);
-      msg_t m;
-      int   r;
-      int   local_index;
-      bit   err;
+      msg_t      m;
+      int        r;
+      int        local_index;
+      bit        err;
+      bit [63:0] edge_ts;
 
       m = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
       m.timestamp = next_timestamp(tod, hint_watermark);
@@ -316,9 +435,19 @@ package ingress_tb_pkg;
       end else if (r < settings.other_port_pct + settings.stray_session_pct) begin
         m.session = {4'(port), 8'($urandom)};
       end else begin
-        m.session = {4'(port), 8'(pool[$urandom_range(15)])};
+        m.session = {4'(port), 8'(pool_index())};
       end
       local_index = m.session[7:0];
+
+      // Now and then a timestamp one ns either side of the last token
+      if (settings.settle && chance(40) && model.entry_known[local_index]
+          && model.entries[local_index].interval != 0) begin
+        edge_ts = model.entries[local_index].tat + 64'(model.entries[local_index].interval) * 16
+            - 64'(model.entries[local_index].depth) * 16 + 64'($urandom_range(2)) - 64'd1;
+        if (edge_ts >= hint_watermark && {1'b0, edge_ts} <= {1'b0, tod} + FUTURE) begin
+          m.timestamp = edge_ts;
+        end
+      end
 
       // Fields made valid, then one broken now and then
       err = chance(settings.error_pct);
@@ -349,7 +478,10 @@ package ingress_tb_pkg;
         end
         MSG_CONTROL: begin
           m.action = 2'($urandom_range(2));
-          if (m.action == CTL_KILL_SESSION) m.order_id[11:0] = {4'(port), 8'($urandom)};
+          if (chance(settings.kill_pct)) m.action = CTL_KILL_SESSION;
+          if (m.action == CTL_KILL_SESSION) begin
+            m.order_id[11:0] = {4'(port), 8'(chance(settings.kill_pct) ? pool_index() : $urandom)};
+          end
           if (!err && m.action == CTL_SET_REFERENCE) m.scope = 1'b0;
           if (err) begin
             if (chance(33)) m.action = 2'd3;
@@ -440,8 +572,28 @@ package ingress_tb_pkg;
     longint                 table_start;
     bit                     table_done;
     longint unsigned        table_acks;
+    longint unsigned        table_write_acks;
     longint unsigned        table_reads_checked;
     bit                     ram_count_exact;
+
+    // Snapshots of the entry under a table read, one per cycle
+    session_flags_t         snap_flags             [longint];
+    session_entry_t         snap_entry             [longint];
+    bit                     snap_known             [longint];
+
+    // KILL_SESSION requests
+    bit                     kill_pending;
+    bit              [11:0] kill_target;
+    longint                 kill_start;
+    longint unsigned        apb_kills;
+    longint unsigned        apb_kills_disabled;
+    longint unsigned        apb_kills_busy;
+    longint unsigned        apb_kills_after_reset;
+    longint                 reset_end_cycle;
+
+    // Counter strobes and the heads they stand for
+    longint unsigned        strobes           [3];
+    longint unsigned        heads             [3];
 
     // Mode changes
     int                     reset_left;
@@ -474,6 +626,7 @@ package ingress_tb_pkg;
       probe_cycle = -1;
       heartbeat_probe_cycle = -1;
       ram_count_exact = 1'b1;
+      reset_end_cycle = -10;
     endfunction
 
     function void fail(string text);
@@ -509,7 +662,12 @@ package ingress_tb_pkg;
       foreach (stimulus.pool[i]) begin
         op.write = 1'b1;
         op.addr  = stimulus.pool[i];
-        op.data  = stimulus.random_table_word();
+        op.data  = stimulus.random_table_word(tod);
+        // The first four sessions start usable, with every privilege mix
+        if (i < 4) begin
+          op.data[130:128] = 3'b110;
+          op.data[13:12]   = 2'(i);
+        end
         table_queue.push_back(op);
       end
     endfunction
@@ -549,6 +707,8 @@ package ingress_tb_pkg;
         table_busy  = 1'b0;
         last_rst_n  = 1'b0;
         last_enable = enable;
+        kill_pending = 1'b0;
+        if (tb.kill_ack !== 1'b0) fail("kill_ack in reset");
         return;
       end
 
@@ -561,9 +721,10 @@ package ingress_tb_pkg;
             fail($sformatf("table ack %0d cycles after the request", cycle - table_start));
           end
           if (table_op.write) begin
+            table_write_acks++;
             model.table_write(table_op.addr, table_op.data);
           end else begin
-            check_table_read(table_op.addr, table_vif.rdata);
+            check_table_read(table_op.addr, table_vif.rdata, cycle - READ_LAG);
           end
         end
         table_busy = 1'b0;
@@ -577,6 +738,37 @@ package ingress_tb_pkg;
         default: ;
       endcase
       pending = EVENT_NONE;
+
+      // Kill injected in the previous cycle, in the place of a beat
+      if (tb.kill_ack === 1'b1) begin
+        if (!kill_pending) fail("kill_ack without a request");
+        else begin
+          model.inject(kill_target);
+          apb_kills++;
+          if (!last_enable) apb_kills_disabled++;
+          if (model.expected.size() > 1) apb_kills_busy++;
+          if (kill_start == reset_end_cycle) apb_kills_after_reset++;
+          heartbeat_probe_cycle = -1;
+        end
+        kill_pending = 1'b0;
+      end else if (tb.kill_ack !== 1'b0) begin
+        fail("kill_ack unknown");
+      end
+      if (kill_pending && cycle - kill_start > KILL_ACK_MAX && model.expected.size() < 200) begin
+        fail($sformatf("kill request waiting %0d cycles", cycle - kill_start));
+        kill_start = cycle;
+      end
+
+      // Counter strobes
+      if (port_vif.queued_accepted === 1'b1) strobes[0]++;
+      if (port_vif.queued_rejected === 1'b1) strobes[1]++;
+      if (port_vif.queued_throttled === 1'b1) strobes[2]++;
+      if (port_vif.queued_accepted === 1'b1 && port_vif.queued_rejected === 1'b1) begin
+        fail("accepted and rejected strobes together");
+      end
+      if (port_vif.queued_throttled === 1'b1 && port_vif.queued_rejected !== 1'b1) begin
+        fail("throttled strobe without the rejected strobe");
+      end
 
       // Watermark latency of a valid heartbeat taken into an empty port
       if (heartbeat_probe_cycle >= 0) begin
@@ -613,7 +805,6 @@ package ingress_tb_pkg;
       end
       if (idle && model.expected.size() != 0) fail("idle with expected messages");
       if (port_vif.active !== (enable || !idle)) fail("active wrong");
-      if (tb.kill_ack !== 1'b0) fail("kill_ack raised though no kill is injected");
 
       // Head taken by the sequencer side
       if (port_vif.pop) begin
@@ -621,6 +812,12 @@ package ingress_tb_pkg;
         else if (model.expected.size() == 0) fail("FIFO head with nothing expected");
         else begin
           want = model.expected.pop_front();
+          if (!want.injected && want.msg.session[11:8] == port) begin
+            model.queued_by_session[want.msg.session[7:0]]--;
+          end
+          heads[0] += (want.msg.verdict == RSN_NONE);
+          heads[1] += (want.msg.verdict != RSN_NONE);
+          heads[2] += (want.msg.verdict == RSN_THROTTLED);
           if (head !== want) begin
             fail($sformatf(
                  "head mismatch\n  got  key %0h firm %0h pf %0b msg %h\n  want key %0h firm %0h pf %0b msg %h",
@@ -663,7 +860,8 @@ package ingress_tb_pkg;
         pending_max_quantity = cfg.max_quantity;
         if (idle && probe_cycle < 0 && pending_msg.msg_type != MSG_HEARTBEAT) probe_cycle = cycle;
         if (idle && heartbeat_probe_cycle < 0 && pending_msg.msg_type == MSG_HEARTBEAT
-            && watermark == model.watermark && pending_msg.timestamp != watermark) begin
+            && watermark == model.watermark && pending_msg.timestamp != watermark && !kill_pending)
+            begin
           heartbeat_probe_cycle = cycle;
           heartbeat_probe_ts = pending_msg.timestamp;
           heartbeat_probe_before = watermark;
@@ -677,11 +875,18 @@ package ingress_tb_pkg;
 
       // Line rate
       if (settings.burst && axis.tvalid && !axis.tready && enable && last_enable && last_rst_n
-          && !table_busy && model.expected.size() < 200) begin
+          && !table_busy && !kill_pending && model.expected.size() < 200) begin
         fail("beat refused at line rate");
       end
       if (axis.tvalid && !axis.tready && enable && last_enable && model.expected.size() >= 200) begin
         tready_low_full++;
+      end
+
+      // Entry under a table read as it stands after this cycle's beat
+      if (table_busy && !table_op.write) begin
+        snap_flags[cycle] = model.flags[table_op.addr];
+        snap_entry[cycle] = model.entries[table_op.addr];
+        snap_known[cycle] = model.entry_known[table_op.addr];
       end
 
       last_rst_n = 1'b1;
@@ -690,17 +895,22 @@ package ingress_tb_pkg;
       last_watermark = watermark;
     endtask
 
-    function void check_table_read(int addr, bit [TABLE_DATA_W-1:0] data);
+    // A read returns the entry as it stood after the beats accepted up to
+    // READ_LAG + 1 cycles before its acknowledge
+    function void check_table_read(int addr, bit [TABLE_DATA_W-1:0] data, longint at);
       session_flags_t got_flags;
       got_flags = session_flags_t'(data[130:128]);
-      if (got_flags !== model.flags[addr]) begin
-        fail($sformatf("table read %0d flags %b, model %b", addr, got_flags, model.flags[addr]));
+      if (!snap_flags.exists(at)) begin
+        fail($sformatf("table read %0d acknowledged before its snapshot", addr));
+        return;
       end
-      if (model.entry_known[addr]) begin
+      if (got_flags !== snap_flags[at]) begin
+        fail($sformatf("table read %0d flags %b, model %b", addr, got_flags, snap_flags[at]));
+      end
+      if (snap_known[at]) begin
         table_reads_checked++;
-        if (data[127:0] !== model.entries[addr]) begin
-          fail($sformatf("table read %0d entry %h, model %h", addr, data[127:0], model.entries[addr]
-               ));
+        if (data[127:0] !== snap_entry[at]) begin
+          fail($sformatf("table read %0d entry %h, model %h", addr, data[127:0], snap_entry[at]));
         end
       end
     endfunction
@@ -711,16 +921,29 @@ package ingress_tb_pkg;
 
     task automatic drive(bit draining);
       table_op_t op;
+      bit        reset_ends;
 
       // Reset in mid-traffic
+      reset_ends = 1'b0;
       if (reset_left > 0) begin
         reset_left--;
+        reset_ends = reset_left == 0;
       end else if (!draining && reset_cycles.size() != 0 && cycle >= reset_cycles[0]) begin
         void'(reset_cycles.pop_front());
         reset_left = $urandom_range(4, 1);
       end
       tb.rst_n <= (reset_left == 0);
       if (reset_left == 1) queue_pool_writes();
+      if (reset_ends) reset_end_cycle = cycle + 1;
+
+      // KILL_SESSION, held until acknowledged like the register block does.
+      // Other ports' request bits toggle freely.
+      if (!kill_pending && reset_left == 0 && !draining
+          && ((reset_ends && settings.kill_after_reset) || chance(settings.apb_kill_pct))) begin
+        start_kill();
+      end
+      cfg.kill_req <= (16'($urandom) & ~(16'd1 << port)) | (16'(kill_pending) << port);
+      cfg.kill_session <= kill_target;
 
       // Time of day and settings
       tod += 64'($urandom_range(3));
@@ -729,7 +952,6 @@ package ingress_tb_pkg;
         max_quantity = chance(50) ? 16'hffff : 16'($urandom_range(65535, 1));
       end
       cfg.max_quantity <= max_quantity;
-      cfg.kill_req <= 16'($urandom);
 
       // Port enable and release frontier
       if (disable_left > 0) begin
@@ -753,9 +975,8 @@ package ingress_tb_pkg;
       if (source_taken) source_valid = 1'b0;
       source_taken = 1'b0;
       // A beat stays on offer through reset and into its first cycle out
-      if (!source_valid && !draining && (reset_left != 0 || (traffic_on && !chance(
-              settings.gap_pct
-          )))) begin
+      if (!source_valid && !draining && !(settings.settle && pending != EVENT_NONE)
+          && (reset_left != 0 || (traffic_on && !chance(settings.gap_pct)))) begin
         new_beat();
       end
       axis.tvalid <= source_valid;
@@ -781,15 +1002,24 @@ package ingress_tb_pkg;
           start_table(table_queue.pop_front());
         end else if (!draining && chance(settings.csr_pct)) begin
           op.write = chance(60);
-          op.addr  = chance(80) ? stimulus.pool[$urandom_range(15)] : $urandom_range(255);
-          op.data  = stimulus.random_table_word();
+          op.addr  = chance(80) ? stimulus.pool_index() : $urandom_range(255);
+          op.data  = stimulus.random_table_word(tod);
           start_table(op);
         end
       end
       if (reset_left != 0) table_vif.req <= 1'b0;
     endtask
 
+    function void start_kill();
+      kill_pending = 1'b1;
+      kill_start = cycle + 1;
+      kill_target = {4'(port), 8'(chance(70) ? stimulus.pool_index() : $urandom)};
+    endfunction
+
     task automatic start_table(table_op_t op);
+      snap_flags.delete();
+      snap_entry.delete();
+      snap_known.delete();
       table_op = op;
       table_busy = 1'b1;
       table_start = cycle + 1;
@@ -833,6 +1063,12 @@ package ingress_tb_pkg;
       repeat (4) @(posedge tb.clk);
       @(negedge tb.clk);
       tb.rst_n <= 1'b1;
+      reset_end_cycle = 1;
+      if (settings.kill_after_reset) begin
+        start_kill();
+        cfg.kill_req <= 16'd1 << port;
+        cfg.kill_session <= kill_target;
+      end
 
       // Traffic, started once the session pool is loaded
       limit = settings.cycles;
@@ -857,7 +1093,8 @@ package ingress_tb_pkg;
         sample ();
         @(negedge tb.clk);
         drive(1'b1);
-        if (tb.idle && model.expected.size() == 0 && !table_busy && reset_left == 0) quiet++;
+        if (tb.idle && model.expected.size() == 0 && !table_busy && reset_left == 0 && !kill_pending)
+          quiet++;
         else quiet = 0;
         if (cycle > limit) $fatal(1, "watchdog: port did not drain");
       end
@@ -868,9 +1105,40 @@ package ingress_tb_pkg;
     function void finish();
       longint unsigned session_ram;
       longint unsigned fifo_ram;
+      longint unsigned token_reads;
+      longint unsigned token_writes;
 
       session_ram = hsm_ram_stats_pkg::total("u_session_ram");
       fifo_ram = hsm_ram_stats_pkg::total("u_fifo");
+      token_reads = 0;
+      token_writes = 0;
+      foreach (hsm_ram_stats_pkg::reads[path]) begin
+        if (hsm_ram_stats_pkg::contains(path, "u_token_ram")) token_reads += hsm_ram_stats_pkg::reads[path];
+      end
+      foreach (hsm_ram_stats_pkg::writes[path]) begin
+        if (hsm_ram_stats_pkg::contains(path, "u_token_ram")) token_writes += hsm_ram_stats_pkg::writes[path];
+      end
+
+      // Token RAM: a write for every token taken and every table write, and
+      // at most one read per entry read or table read
+      if (ram_count_exact && settings.resets == 0) begin
+        if (token_writes != model.tokens_taken + table_write_acks) begin
+          fail($sformatf("token RAM writes %0d, expected %0d tokens and %0d table writes",
+                         token_writes, model.tokens_taken, table_write_acks));
+        end
+      end
+      if (token_reads > model.entry_reads + table_acks - table_write_acks) begin
+        fail($sformatf("token RAM reads %0d above the entry and table reads", token_reads));
+      end
+
+      // Counter strobes, one per message queued
+      if (settings.resets == 0) begin
+        foreach (strobes[i]) begin
+          if (strobes[i] != heads[i]) begin
+            fail($sformatf("counter strobe %0d seen %0d times for %0d heads", i, strobes[i], heads[i]));
+          end
+        end
+      end
 
       if (port_vif.watermark != model.watermark) fail("final watermark differs from the model");
       if (ram_count_exact && session_ram != model.entry_reads + table_acks) begin
@@ -890,7 +1158,8 @@ package ingress_tb_pkg;
         foreach (model.reasons[r]) begin
           if (r inside {RSN_NONE, RSN_UNKNOWN_TYPE, RSN_WRONG_PORT, RSN_SESSION_UNCONFIGURED,
                         RSN_SESSION_DISABLED, RSN_SESSION_KILLED, RSN_NO_PRIVILEGE, RSN_BAD_FIELD,
-                        RSN_TS_BEHIND, RSN_TS_AHEAD, RSN_QTY_LIMIT} && model.reasons[r] == 0) begin
+                        RSN_THROTTLED, RSN_TS_BEHIND, RSN_TS_AHEAD, RSN_QTY_LIMIT}
+            && model.reasons[r] == 0) begin
             fail($sformatf("verdict %0d never produced", r));
           end
         end
@@ -904,6 +1173,37 @@ package ingress_tb_pkg;
         fail("latency never measured");
       end
       if (settings.require_full && tready_low_full == 0) fail("port FIFO never filled");
+      if (settings.heartbeats_only && token_reads + token_writes > table_acks) begin
+        fail("token RAM enabled by heartbeats");
+      end
+      if (settings.require_throttle) begin
+        if (model.bucket_full == 0) fail("no token taken from a full bucket");
+        if (model.bucket_jump == 0) fail("no timestamp jump past the bucket depth");
+        if (model.bucket_last_token == 0) fail("no last token taken");
+        if (model.bucket_short == 0) fail("no message refused one ns short of a token");
+        if (model.bucket_never == 0) fail("no bucket shallower than one token");
+        if (model.reasons[RSN_THROTTLED] == 0) fail("no message throttled");
+      end
+      if (settings.require_throttled && (model.reasons[RSN_THROTTLED] == 0 || model.tokens_taken == 0))
+        begin
+        fail("throttle never both took a token and refused one");
+      end
+      if (settings.require_kills) begin
+        if (model.kills_set == 0) fail("no in-band kill accepted");
+        if (model.kills_idle == 0) fail("no kill of a session without queued messages");
+        if (model.killed_behind == 0) fail("no message killed behind its own queued messages");
+        if (model.kills_refused[RSN_NO_PRIVILEGE] == 0) fail("no kill refused for privilege");
+        if (model.kills_refused[RSN_BAD_FIELD] == 0) fail("no kill of another port refused");
+      end
+      if (settings.apb_kill_pct != 0) begin
+        if (apb_kills_busy == 0) fail("no KILL_SESSION while the port was busy");
+        if (settings.toggle_pct != 0 && apb_kills_disabled == 0) begin
+          fail("no KILL_SESSION while the port was disabled");
+        end
+      end
+      if (settings.kill_after_reset && apb_kills_after_reset == 0) begin
+        fail("no KILL_SESSION in the first cycle after a reset");
+      end
       if (pops == 0 && !settings.heartbeats_only) fail("no message reached the FIFO head");
 
       $display(
@@ -921,6 +1221,16 @@ package ingress_tb_pkg;
       $display("ingress: verdicts privilege %0d field %0d behind %0d ahead %0d quantity %0d",
                model.reasons[6], model.reasons[7], model.reasons[9], model.reasons[10],
                model.reasons[11]);
+      $display("ingress: throttled %0d, tokens %0d, full %0d, jump %0d, last %0d, short %0d, never %0d",
+               model.reasons[RSN_THROTTLED], model.tokens_taken, model.bucket_full,
+               model.bucket_jump, model.bucket_last_token, model.bucket_short, model.bucket_never);
+      $display("ingress: kills set %0d (%0d idle), refused privilege %0d field %0d, killed behind %0d",
+               model.kills_set, model.kills_idle, model.kills_refused[RSN_NO_PRIVILEGE],
+               model.kills_refused[RSN_BAD_FIELD], model.killed_behind);
+      $display("ingress: KILL_SESSION %0d (%0d busy, %0d disabled, %0d after reset)", apb_kills,
+               apb_kills_busy, apb_kills_disabled, apb_kills_after_reset);
+      $display("ingress: token RAM %0d reads %0d writes, strobes %0d %0d %0d", token_reads,
+               token_writes, strobes[0], strobes[1], strobes[2]);
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED (%0d errors)", errors);
     endfunction

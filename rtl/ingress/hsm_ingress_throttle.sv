@@ -1,0 +1,368 @@
+// ============================================================================
+// hsm_ingress_throttle.sv : session token buckets with state forwarding
+// ============================================================================
+
+module hsm_ingress_throttle
+  import hsm_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // Decode stage
+    input  logic                       decode_message,
+    input  logic [LOCAL_SESSION_W-1:0] message_session,
+    input  logic                       decode_window,
+    input  logic                       window_write,
+    input  logic                       window_offer,
+    input  logic [LOCAL_SESSION_W-1:0] window_session,
+    input  logic [           TS_W-1:0] window_tat,
+    // Check stage
+    input  logic [           TS_W-1:0] check_timestamp,
+    input  logic [     INTERVAL_W-1:0] check_interval,
+    input  logic [        DEPTH_W-1:0] check_depth,
+    // Push stage
+    input  logic                       push_pass,
+    output logic                       push_reject,
+    output logic                       window_read_done,
+    output logic [           TS_W-1:0] window_read_tat
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int HALF_W = TS_W / 2;
+  localparam int INCREMENT_W = INTERVAL_W + THROTTLE_UNIT_LOG2;
+  localparam int LIMIT_W = DEPTH_W + THROTTLE_UNIT_LOG2;
+
+  // ==========================================================================
+  // Bucket arithmetic
+  // ==========================================================================
+
+  typedef struct packed {
+    logic            in_limit;
+    logic            after;
+    logic [TS_W-1:0] spent;
+  } step_t;
+
+  // Sum of two words through a prefix carry network. The bucket check is
+  // written with it because it is the one-cycle loop of back-to-back
+  // messages, and synthesis otherwise builds its sums and compares as
+  // ripple chains that miss the clock.
+  function automatic logic [HALF_W:0] prefix_sum(logic [HALF_W-1:0] a, logic [HALF_W-1:0] b,
+                                                 logic carry_in);
+    logic [HALF_W-1:0] generate_bits;
+    logic [HALF_W-1:0] propagate_bits;
+    logic [HALF_W-1:0] half_sum;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    half_sum = propagate_bits;
+    generate_bits[0] = generate_bits[0] || (propagate_bits[0] && carry_in);
+    for (int span = 1; span < HALF_W; span = span * 2) begin
+      for (int i = HALF_W - 1; i >= span; i--) begin
+        generate_bits[i]  = generate_bits[i] || (propagate_bits[i] && generate_bits[i-span]);
+        propagate_bits[i] = propagate_bits[i] && propagate_bits[i-span];
+      end
+    end
+    return {generate_bits[HALF_W-1], half_sum ^ {generate_bits[HALF_W-2:0], carry_in}};
+  endfunction
+
+  // One bucket check of a token state: within the limit, after the
+  // timestamp, and the state plus one interval
+  function automatic step_t bucket_step(logic [TS_W-1:0] tat, logic [TS_W-1:0] stamp,
+                                        logic [HALF_W:0] stamp_high_next, logic [HALF_W:0] limit,
+                                        logic [INCREMENT_W-1:0] spacing);
+    step_t              step;
+    logic  [HALF_W-1:0] high;
+    logic  [HALF_W-1:0] low;
+    logic               high_less;
+    logic               high_equal;
+    logic               high_equal_next;
+    logic               low_within;
+    logic               low_after;
+    logic  [  HALF_W:0] spent_low;
+    high = tat[TS_W-1:HALF_W];
+    low = tat[HALF_W-1:0];
+    high_less = prefix_sum(stamp[TS_W-1:HALF_W], ~high, 1'b0) [HALF_W];
+    high_equal = high == stamp[TS_W-1:HALF_W];
+    high_equal_next = {1'b0, high} == stamp_high_next;
+    low_within = prefix_sum(limit[HALF_W-1:0], ~low, 1'b1) [HALF_W];
+    low_after = prefix_sum(low, ~stamp[HALF_W-1:0], 1'b0) [HALF_W];
+    step.in_limit   = limit[HALF_W] ? (high_less || high_equal || (high_equal_next && low_within))
+        : (high_less || (high_equal && low_within));
+    step.after = !high_less && !(high_equal && !low_after);
+    spent_low = prefix_sum(low, HALF_W'(spacing), 1'b0);
+    step.spent = {spent_low[HALF_W] ? high + 1'b1 : high, spent_low[HALF_W-1:0]};
+    return step;
+  endfunction
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  // Write-back stage
+  logic                        write_valid;
+  logic                        write_ram;
+  logic  [LOCAL_SESSION_W-1:0] write_session;
+  logic  [           TS_W-1:0] write_tat;
+  logic  [           TS_W-1:0] chain_tat;
+
+  // Decode stage
+  logic                        decode_valid;
+  logic  [LOCAL_SESSION_W-1:0] decode_session;
+  logic                        message_hit;
+  logic                        window_hit;
+  logic                        decode_hit;
+  logic                        message_follows;
+  logic                        window_follows;
+  logic                        ram_read;
+
+  // Check stage
+  logic                        check_valid;
+  logic                        check_window_write;
+  logic                        check_window_read;
+  logic  [LOCAL_SESSION_W-1:0] check_session;
+  logic                        check_forwarded;
+  logic  [           TS_W-1:0] check_forward_tat;
+  logic  [           TS_W-1:0] check_window_tat;
+  logic                        check_hit;
+  logic  [           TS_W-1:0] check_tat;
+  logic  [           TS_W-1:0] ram_tat;
+  logic                        follows_push;
+  logic  [    INCREMENT_W-1:0] increment;
+  logic  [        LIMIT_W-1:0] depth_ns;
+  logic  [         HALF_W-1:0] limit_terms         [3];
+  logic  [         HALF_W-1:0] limit_save;
+  logic  [         HALF_W-1:0] limit_carry;
+  logic  [           HALF_W:0] limit_word;
+  logic  [           HALF_W:0] limit_low;
+  logic  [           HALF_W:0] fresh_low;
+
+  // Push stage
+  logic                        push_valid;
+  logic                        push_message;
+  logic                        push_window_write;
+  logic                        push_window_read;
+  logic  [LOCAL_SESSION_W-1:0] push_session;
+  logic  [           TS_W-1:0] push_tat;
+  logic                        push_hit;
+  logic                        push_throttled;
+  logic                        push_fits;
+  logic  [     INTERVAL_W-1:0] push_interval;
+  logic  [    INCREMENT_W-1:0] push_increment;
+  logic  [           HALF_W:0] push_limit_low;
+  logic  [           HALF_W:0] push_fresh_low;
+  logic  [         HALF_W-1:0] fresh_high;
+  logic  [           TS_W-1:0] push_timestamp;
+  logic  [           HALF_W:0] push_timestamp_next;
+  logic  [           TS_W-1:0] fresh;
+  step_t                       step_forward;
+  step_t                       step_held;
+  logic                        gate;
+  logic                        take_forward;
+  logic                        take_held;
+  logic                        take;
+  logic  [           TS_W-1:0] out_forward;
+  logic  [           TS_W-1:0] out_held;
+  logic  [           TS_W-1:0] tat_out;
+
+  // ==========================================================================
+  // Decode stage
+  // ==========================================================================
+
+  // The write-back stage holds the newest older user of a session, which
+  // the RAM read of this cycle cannot see yet. The grant of a table access
+  // comes late in the cycle, so both sessions are compared and the grant
+  // only selects.
+  assign decode_valid = decode_message || decode_window;
+  assign decode_session = decode_window ? window_session : message_session;
+  assign message_hit = write_valid && (write_session == message_session);
+  assign window_hit = write_valid && (write_session == window_session);
+  assign decode_hit = decode_window ? window_hit : message_hit;
+
+  // The push stage moves on to the write-back stage in the next cycle
+  assign message_follows = push_valid && !push_window_read && (push_session == message_session);
+  assign window_follows = push_valid && !push_window_read && (push_session == window_session);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_valid <= 1'b0;
+    end else if (check_valid || decode_valid) begin
+      check_valid <= decode_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decode_valid) begin
+      check_window_write <= decode_window && window_write;
+      check_window_read  <= decode_window && !window_write;
+      check_session      <= decode_session;
+      check_forwarded    <= decode_hit;
+      check_hit          <= decode_window ? window_follows : message_follows;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (message_hit || window_hit) begin
+      check_forward_tat <= write_tat;
+    end
+  end
+
+  // A table write carries its own tat down the pipeline and writes it from
+  // the write-back stage, in port order with the messages around it
+  always_ff @(posedge clk) begin
+    if (window_offer) begin
+      check_window_tat <= window_tat;
+    end
+  end
+
+  // Token state RAM
+  assign ram_read = decode_message ? !message_hit : (decode_window && !window_write && !window_hit);
+
+  hsm_ram_1r1w #(
+      .DEPTH(SESSIONS_PER_PORT),
+      .WIDTH(TS_W)
+  ) u_token_ram (
+      .clk  (clk),
+      .re   (ram_read),
+      .raddr(decode_session),
+      .rdata(ram_tat),
+      .we   (write_valid && write_ram),
+      .waddr(write_session),
+      .wdata(write_tat)
+  );
+
+  // ==========================================================================
+  // Check stage
+  // ==========================================================================
+
+  // Newest copy of the token state
+  always_comb begin
+    if (check_window_write) begin
+      check_tat = check_window_tat;
+    end else if (check_hit) begin
+      check_tat = write_tat;
+    end else if (check_forwarded) begin
+      check_tat = check_forward_tat;
+    end else begin
+      check_tat = ram_tat;
+    end
+  end
+
+  assign follows_push = !check_window_write && push_valid && !push_window_read
+      && (push_session == check_session);
+
+  // Operands in ns. Only the low words of t + L - I and t + I and their
+  // carries are formed here, straight off the entry RAM, and the push stage
+  // picks each high word (t or t + 1) by its carry. The three terms are first reduced
+  // to two in one carry-save step, with -I as its complement plus the
+  // carry in. Above bit 31 the complement is all ones, so bit 32 of the
+  // limit is the carry of the low word inverted unless t or L has bit 31
+  // set. The limit is exact whenever L >= I, and the bucket refuses every
+  // message otherwise.
+  assign increment = {check_interval, THROTTLE_UNIT_LOG2'(0)};
+  assign depth_ns = {check_depth, THROTTLE_UNIT_LOG2'(0)};
+  assign limit_terms[0] = check_timestamp[HALF_W-1:0];
+  assign limit_terms[1] = depth_ns;
+  assign limit_terms[2] = ~HALF_W'(increment);
+  assign limit_save = limit_terms[0] ^ limit_terms[1] ^ limit_terms[2];
+  assign limit_carry = (limit_terms[0] & limit_terms[1]) | (limit_terms[0] & limit_terms[2])
+      | (limit_terms[1] & limit_terms[2]);
+  assign limit_word = prefix_sum(limit_save, {limit_carry[HALF_W-2:0], 1'b0}, 1'b1);
+  assign limit_low = {limit_word[HALF_W] ^ !limit_carry[HALF_W-1], limit_word[HALF_W-1:0]};
+  assign fresh_low = prefix_sum(check_timestamp[HALF_W-1:0], HALF_W'(increment), 1'b0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_valid <= 1'b0;
+    end else if (push_valid || check_valid) begin
+      push_valid <= check_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_valid) begin
+      push_window_write <= check_window_write;
+      push_window_read  <= check_window_read;
+      push_session      <= check_session;
+      push_tat          <= check_tat;
+      push_hit          <= follows_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_valid && !check_window_write && !check_window_read) begin
+      push_throttled      <= check_interval != '0;
+      push_fits           <= check_depth >= DEPTH_W'(check_interval);
+      push_interval       <= check_interval;
+      push_limit_low      <= limit_low[HALF_W:0];
+      push_fresh_low      <= fresh_low;
+      push_timestamp      <= check_timestamp;
+      push_timestamp_next <= {1'b0, check_timestamp[TS_W-1:HALF_W]} + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Push stage
+  // ==========================================================================
+
+  // Bucket check and new state. This is the one-cycle loop of back-to-back
+  // messages of a session. The check runs once on the forwarded state and
+  // once on the registered state, and the forward select comes last. Within
+  // each, the halves are compared side by side, and the high half of the
+  // limit (t or t + 1 in the upper word) is settled by its carry at the end.
+  assign push_increment = {push_interval, THROTTLE_UNIT_LOG2'(0)};
+  assign fresh_high = push_fresh_low[HALF_W] ? push_timestamp_next[HALF_W-1:0]
+      : push_timestamp[TS_W-1:HALF_W];
+  assign fresh = {fresh_high, push_fresh_low[HALF_W-1:0]};
+
+  assign step_forward = bucket_step(
+      chain_tat, push_timestamp, push_timestamp_next, push_limit_low, push_increment
+  );
+  assign step_held = bucket_step(
+      push_tat, push_timestamp, push_timestamp_next, push_limit_low, push_increment
+  );
+
+  assign push_message = push_valid && !push_window_write && !push_window_read;
+  assign gate = push_message && push_pass && push_throttled;
+  assign take_forward = gate && push_fits && step_forward.in_limit;
+  assign take_held = gate && push_fits && step_held.in_limit;
+  assign take = push_hit ? take_forward : take_held;
+  assign push_reject = gate && !(push_fits && (push_hit ? step_forward.in_limit : step_held.in_limit));
+
+  assign out_forward = !take_forward ? chain_tat : step_forward.after ? step_forward.spent : fresh;
+  assign out_held = !take_held ? push_tat : step_held.after ? step_held.spent : fresh;
+  assign tat_out = (push_hit && !push_window_write) ? out_forward : out_held;
+
+  assign window_read_done = push_valid && push_window_read;
+  assign window_read_tat = push_hit ? write_tat : push_tat;
+
+  // ==========================================================================
+  // Write-back stage
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid <= 1'b0;
+    end else if (write_valid || push_valid) begin
+      write_valid <= push_valid && !push_window_read;
+    end
+  end
+
+  // chain_tat holds the same state as write_tat, loaded only when the
+  // next message is of the same session. It feeds the bucket check of that
+  // message alone, which keeps the RAM and forwarding load off the loop.
+  always_ff @(posedge clk) begin
+    if (follows_push) begin
+      chain_tat <= tat_out;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid && !push_window_read) begin
+      write_ram     <= push_window_write || take;
+      write_session <= push_session;
+      write_tat     <= tat_out;
+    end
+  end
+
+endmodule
