@@ -17,8 +17,9 @@ and the winner (the row that beats all others) is found and released in the
 next cycle. A pop changes only one head, so one message is released every two
 cycles under load (300 M messages/s at 600 MHz).
 
-The checker ``hsm_sequencer_chk`` is bound to the unit and holds its
-concurrent assertions.
+Every control register is reset, and every register has an enable that
+is true only in cycles in which its value can change. The checker ``hsm_sequencer_chk`` is bound to the unit and
+holds its concurrent assertions.
 
 2 Ports
 =======
@@ -71,10 +72,11 @@ released when all of the following hold:
 * the time rule or the horizon rule holds.
 
 The time rule holds when ``tod - key_ts >= hold_window``. It is evaluated as
-``key_ts <= tod - hold_window``, where the limit is built over two register
-stages (low half with borrow, then high half) and compared per head in the
-compare stage. A limit that is up to three cycles old is safe because the
-time of day never decreases. Before ``tod`` reaches ``hold_window`` the limit
+``key_ts <= tod - hold_window``, where the limit is built over three
+register stages (the time of day as it arrives, the low half with its
+borrow, then the high half) and compared per head in the compare stage. An
+old limit is safe because the time of day never decreases, so it only
+delays releases. Before ``tod`` reaches ``hold_window`` the limit
 is invalid and the time rule never holds.
 
 The horizon rule holds when the key of W is below the horizon of every other
@@ -101,9 +103,11 @@ therefore blocked in two cases:
 * a port becomes active in the release cycle itself.
 
 A port that empties, or one that is re-enabled, thus blocks horizon releases
-for five cycles. The tree rests while no head is waiting, and so does the
-time limit while no port is active. Both then hold older values, which only
-delay releases.
+for five cycles. The leaf level of the tree rests while no head is waiting,
+and so does the time limit while no port is active. Each level above the
+leaves keeps loading until the last sample has passed it, so the tree and
+its sampled set settle on that sample within four cycles.
+Both then hold older values, which only delay releases.
 
 6 Late flag and frontier
 ========================
@@ -128,8 +132,9 @@ injected and firm fields, ``msg.late`` and the sequence number, and stays
 unchanged until ``out.fire``. It is masked while ``rst_n`` is low.
 
 The sequence number counter is loaded from ``cfg.seq_base`` on
-``cfg.seq_base_load`` and steps once per release. Its two 32-bit halves step
-separately, the upper one on the carry of the lower one. The status and
+``cfg.seq_base_load`` and steps once per release. It is built as four
+16-bit pieces, and each piece steps when every piece below it is all ones,
+so no carry crosses more than one piece in a cycle. The status and
 counter outputs are listed in the following table.
 
 ==================  ===========================================================
@@ -161,43 +166,47 @@ The window subtraction ``tod - hold_window`` selects between the upper bits
 and their decrement on the borrow of the low 13 bits, so both run in
 parallel.
 
-Synthesis of the unit alone, run by hand outside the make targets, at
-600 MHz in the ASAP7 slow corner (RVT cells,
-ideal clock, 30 percent of the period for each input and output) gives the
-worst setup slack in the following table.
+The port FIFO keeps its total count in a register of its own, so the
+``active`` of a port reaches the sequencer from flops through the idle
+logic of the port. The sequence number steps in 16-bit pieces (section 7),
+and only the leaf level of the horizon tree takes the rest enable in the
+same cycle, so that net reaches eight nodes and not fifteen. The matrix and
+the per-head flags share one enable (any head visible), so they rest
+behind one clock gate while no head waits.
 
-=================================================  ==========
-Path                                               Slack (ps)
-=================================================  ==========
-Sequence number increment, low half                +75
-Port ``active`` to the frontier register           +92
-Port ``head_valid`` to the horizon tree            +98
-``hold_window`` to the time limit                  +111
-Port ``head`` to the matrix registers              +171
-Matrix registers to ``pop``                        +639
-Port ``active`` to ``pop``                         +364
-``journal_ready`` or ``router_ready`` to ``pop``   +438
-=================================================  ==========
+``make synth`` builds the unit alone at 600 MHz in the ASAP7 slow corner
+(RVT cells, ideal clock, 30 percent of the period for each input and
+output, before layout). The README gives its cells, flops and worst slack.
+The worst paths run from ``head_valid`` through the rest enable into the
+leaf level of the horizon tree and from a port head into the matrix
+registers. The whole engine at the one-lane size is timed by ``make pnr``.
 
 The following table gives the latency in cycles, counted from the cycle in
 which the head is first visible (or in which it becomes due by time) to the
 cycle in which it is popped and loaded into the output register. The output
-is visible one cycle later. The figures were measured by the unit testbench.
+is visible one cycle later. The figures were measured by the unit tests
+``seq_latency``, ``seq_rate`` and ``seq_empty_arrival``.
 
 =================================================  ========  ==========
 Case                                               Bound     Measured
 =================================================  ========  ==========
 Horizon release, no empty active port constrains   1         1
 Horizon release after a port empties or re-enables 5         not measured
-Time release after the head becomes due            3         2
+Horizon release of a head that arrives at an       5         1 and 5
+empty port
+Time release after the head becomes due            3         3
 Release interval with all 16 ports full            2         2
 =================================================  ========  ==========
 
 Note that a head arriving at a port that was empty also waits for the
-horizon minimum, because the sampled minimum still holds that port's own
-watermark leaf until the tree has caught up. Such a head is released by the
-horizon rule 5 cycles after it is first visible, not 1, even when no other
-port constrains it. Order and late flags are not affected.
+horizon minimum when the sampled minimum still holds that port's own
+watermark leaf. It is then released by the horizon rule 5 cycles after it
+is first visible, not 1, even when no other port constrains it, so it waits
+at most four extra cycles. Order and late flags are not affected. The test
+``seq_empty_arrival`` checks both ends exactly. With every other port
+disabled after reset the minimum holds no leaf and the head is popped after
+1 cycle. With the other ports active and silent, their watermarks far
+ahead, it is popped after exactly 5.
 
 9 Verification
 ==============

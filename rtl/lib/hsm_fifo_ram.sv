@@ -26,26 +26,29 @@ module hsm_fifo_ram #(
   logic [  PTR_W-1:0] write_ptr;
   logic [  PTR_W-1:0] read_ptr;
   logic [COUNT_W-1:0] ram_count;
+  logic               ram_filled;
   logic               read_pending;
   logic [  WIDTH-1:0] ram_rdata;
   logic [  WIDTH-1:0] stage           [2];
   logic [        1:0] stage_count;
+  logic [        1:0] stage_after_pop;
+  logic [        1:0] held;
   logic               push;
   logic               pop;
   logic               ram_read;
-  logic [        1:0] stage_after_pop;
 
-  assign in_ready = ram_count < COUNT_W'(DEPTH);
-  assign push = in_valid && in_ready;
-  assign out_valid = stage_count != 2'd0;
-  assign out_data = stage[0];
-  assign pop = out_valid && out_ready;
+  assign in_ready        = ram_count < COUNT_W'(DEPTH);
+  assign push            = in_valid && in_ready;
+  assign out_valid       = stage_count != 2'd0;
+  assign out_data        = stage[0];
+  assign pop             = out_valid && out_ready;
+
+  // Prefetch while the stage, counting the read in flight, has room after
+  // the pop. The pop enters only at the last gate.
+  assign held            = stage_count + {1'b0, read_pending};
   assign stage_after_pop = stage_count - {1'b0, pop};
-
-  // Prefetch while the stage, counting the read in flight, has room
-  assign ram_read = (ram_count != '0) && ((stage_after_pop + {1'b0, read_pending}) <= 2'd1);
-
-  assign count = ram_count + COUNT_W'(stage_count) + COUNT_W'(read_pending);
+  assign ram_filled      = ram_count != '0;
+  assign ram_read        = ram_filled && ((held <= 2'd1) || ((held == 2'd2) && pop));
 
   hsm_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -83,7 +86,28 @@ module hsm_fifo_ram #(
     end
   end
 
+  // Total count
+  // Kept in its own register so that readers of the count see a flop, not
+  // the sum of the RAM, stage and read-in-flight counts. Both steps are
+  // formed ahead and the pop only selects, to keep it out of an adder.
+  logic [COUNT_W-1:0] count_up;
+  logic [COUNT_W-1:0] count_down;
+
+  assign count_up   = count + 1'b1;
+  assign count_down = count - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count <= '0;
+    end else if (push && !pop) begin
+      count <= count_up;
+    end else if (pop && !push) begin
+      count <= count_down;
+    end
+  end
+
   // Head stage
+  // stage[0] is always the head, so readers see a flop and not a selection
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_count <= 2'd0;

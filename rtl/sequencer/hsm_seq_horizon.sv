@@ -49,9 +49,28 @@ module hsm_seq_horizon
 
   // Heap order: node 1 is the root, node n has children 2n and 2n+1, and
   // children from NUM_PORTS upwards are the leaves.
+  logic [   STAGES-1:1] enable_history;
+  logic [   STAGES-1:0] level_sample;
   logic [NUM_PORTS-1:1] node_valid;
-  logic [    KEY_W-1:0] node_key   [1:NUM_PORTS-1];
-  logic [NUM_PORTS-1:0] stage_mask [     1:STAGES];
+  logic [    KEY_W-1:0] node_key       [1:NUM_PORTS-1];
+  logic [NUM_PORTS-1:0] stage_mask     [     1:STAGES];
+
+  // The leaf level rests with enable low. Each level above it loads until
+  // the last sample has passed it, so a rest freezes the tree within four
+  // cycles and the sampled set stays beside its minimum.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_history <= '0;
+    end else if ({enable_history[STAGES-2:1], enable} != enable_history) begin
+      enable_history <= {enable_history[STAGES-2:1], enable};
+    end
+  end
+
+  assign level_sample[0] = enable;
+
+  for (genvar l = 1; l < STAGES; l++) begin : g_level
+    assign level_sample[l] = level_sample[l-1] || enable_history[l];
+  end
 
   for (genvar n = 1; n < NUM_PORTS; n++) begin : g_node
 
@@ -60,13 +79,17 @@ module hsm_seq_horizon
     logic [KEY_W-1:0] left_key;
     logic [KEY_W-1:0] right_key;
     logic             take_right;
+    logic             valid_next;
+    logic             sample;
 
     if (2 * n >= NUM_PORTS) begin : g_leaves
+      assign sample      = level_sample[0];
       assign left_valid  = leaf_valid[2*n-NUM_PORTS];
       assign right_valid = leaf_valid[2*n+1-NUM_PORTS];
       assign left_key    = leaf_key[2*n-NUM_PORTS];
       assign right_key   = leaf_key[2*n+1-NUM_PORTS];
     end else begin : g_nodes
+      assign sample      = level_sample[STAGES-$clog2(n+1)];
       assign left_valid  = node_valid[2*n];
       assign right_valid = node_valid[2*n+1];
       assign left_key    = node_key[2*n];
@@ -75,16 +98,20 @@ module hsm_seq_horizon
 
     assign take_right = right_valid && (!left_valid || key_less(right_key, left_key));
 
+    assign valid_next = left_valid || right_valid;
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         node_valid[n] <= 1'b0;
-      end else if (enable) begin
-        node_valid[n] <= left_valid || right_valid;
+      end else if (sample) begin
+        node_valid[n] <= valid_next;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (enable && (left_valid || right_valid)) begin
+      if (!rst_n) begin
+        node_key[n] <= '0;
+      end else if (sample && valid_next) begin
         node_key[n] <= take_right ? right_key : left_key;
       end
     end
@@ -94,10 +121,19 @@ module hsm_seq_horizon
   // Sampled set of leaves, carried beside the tree
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_mask <= '{default: '0};
+      stage_mask[1] <= '0;
     end else if (enable) begin
-      stage_mask[1] <= leaf_valid;
-      for (int s = 2; s <= STAGES; s++) begin
+      if (leaf_valid != stage_mask[1]) begin
+        stage_mask[1] <= leaf_valid;
+      end
+    end
+  end
+
+  for (genvar s = 2; s <= STAGES; s++) begin : g_mask
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stage_mask[s] <= '0;
+      end else if (level_sample[s-1]) begin
         stage_mask[s] <= stage_mask[s-1];
       end
     end

@@ -16,6 +16,7 @@ module hsm_sequencer
 
   localparam int KEY_W = TS_W + PORT_W;
   localparam int HALF = 32;
+  localparam int SEQ_PIECE = 16;
 
   typedef struct packed {
     logic [TS_W-1:0]   ts;
@@ -71,44 +72,95 @@ module hsm_sequencer
   end
 
   // ==========================================================================
-  // Time limit, tod - hold_window over two stages
+  // Time limit, tod - hold_window over three stages
   // ==========================================================================
 
-  logic [       HALF-1:0] tod_high_q;
-  logic [       HALF-1:0] limit_low_q;
-  logic                   limit_borrow_q;
-  logic [       TS_W-1:0] limit_q;
-  logic                   limit_valid_q;
-  logic [         HALF:0] low_difference;
+  logic [TS_W-1:0] tod_q;
+  logic [HALF-1:0] tod_high_q;
+  logic [HALF-1:0] tod_high_less_q;
+  logic [HALF-1:0] limit_low_q;
+  logic            limit_borrow_q;
+  logic [TS_W-1:0] limit_q;
+  logic            limit_valid_q;
+  logic [  HALF:0] low_difference;
+
+  // Decrements are written bit by bit, each bit turning over when all bits
+  // below it are zero, because synthesis builds a plain decrement as a
+  // borrow chain that misses the cycle
+  function automatic logic [HALF-1:0] decrement(logic [HALF-1:0] value);
+    logic [HALF-1:0] result;
+    for (int i = 0; i < HALF; i++) begin
+      result[i] = value[i] ^ !(|(value & ((HALF'(1) << i) - HALF'(1))));
+    end
+    return result;
+  endfunction
 
   // Carry select on the window borrow, so the 13-bit subtract and the
   // decrement of the bits above it run side by side
   logic [       HOLD_W:0] window_difference;
   logic [HALF-HOLD_W-1:0] upper;
   logic [HALF-HOLD_W-1:0] upper_less;
+  logic [       HALF-1:0] upper_decrement;
+  logic                   unused_decrement;
 
-  assign window_difference             = {1'b0, tod[HOLD_W-1:0]} - {1'b0, cfg.hold_window};
-  assign upper                         = tod[HALF-1:HOLD_W];
-  assign upper_less                    = upper - 1'b1;
+  assign window_difference             = {1'b0, tod_q[HOLD_W-1:0]} - {1'b0, cfg.hold_window};
+  assign upper                         = tod_q[HALF-1:HOLD_W];
+  assign upper_decrement               = decrement(HALF'(upper));
+  assign upper_less                    = upper_decrement[HALF-HOLD_W-1:0];
+  assign unused_decrement              = ^upper_decrement[HALF-1:HALF-HOLD_W];
   assign low_difference[HOLD_W-1:0]    = window_difference[HOLD_W-1:0];
   assign low_difference[HALF-1:HOLD_W] = window_difference[HOLD_W] ? upper_less : upper;
   assign low_difference[HALF]          = window_difference[HOLD_W] && (upper == '0);
 
+  logic            limit_valid_next;
+  logic [TS_W-1:0] limit_next;
+
+  assign limit_valid_next = !(limit_borrow_q && tod_high_q == '0);
+  assign limit_next       = {limit_borrow_q ? tod_high_less_q : tod_high_q, limit_low_q};
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       limit_valid_q <= 1'b0;
-    end else if (|active) begin
-      limit_valid_q <= !(limit_borrow_q && tod_high_q == '0);
+    end else if (|active && (limit_valid_next != limit_valid_q)) begin
+      limit_valid_q <= limit_valid_next;
     end
   end
 
-  // A stale limit only delays releases, so it rests while no port is active
+  // A stale limit only delays releases, so it rests while no port is active.
+  // The time of day is registered first, because it arrives late from the
+  // engine input.
+  // The decrement of the upper half follows that half a cycle later, which
+  // at worst gives a lower limit for one cycle after the upper half steps.
+  // The low half and the limit follow tod, which moves every cycle. The
+  // upper half and the borrow load only when they change, so all of these
+  // registers are reset.
   always_ff @(posedge clk) begin
-    if (|active) begin
-      tod_high_q     <= tod[TS_W-1:HALF];
-      limit_low_q    <= low_difference[HALF-1:0];
-      limit_borrow_q <= low_difference[HALF];
-      limit_q        <= {tod_high_q - HALF'(limit_borrow_q), limit_low_q};
+    if (!rst_n) begin
+      tod_q           <= '0;
+      tod_high_q      <= '0;
+      tod_high_less_q <= '1;
+      limit_low_q     <= '0;
+      limit_borrow_q  <= 1'b0;
+      limit_q         <= '0;
+    end else begin
+      if (|active) begin
+        tod_q <= tod;
+      end
+      if (|active && (tod_q[TS_W-1:HALF] != tod_high_q)) begin
+        tod_high_q <= tod_q[TS_W-1:HALF];
+      end
+      if (|active && (decrement(tod_high_q) != tod_high_less_q)) begin
+        tod_high_less_q <= decrement(tod_high_q);
+      end
+      if (|active) begin
+        limit_low_q <= low_difference[HALF-1:0];
+      end
+      if (|active && (low_difference[HALF] != limit_borrow_q)) begin
+        limit_borrow_q <= low_difference[HALF];
+      end
+      if (|active) begin
+        limit_q <= limit_next;
+      end
     end
   end
 
@@ -173,8 +225,10 @@ module hsm_sequencer
       active_q  <= '0;
       missing_q <= 1'b0;
     end else begin
-      if (horizon_enable) begin
+      if (horizon_enable && (head_valid != head_q)) begin
         head_q <= head_valid;
+      end
+      if (horizon_enable && (horizon_mask != mask_q)) begin
         mask_q <= horizon_mask;
       end
       if (active != active_q) begin
@@ -186,13 +240,27 @@ module hsm_sequencer
     end
   end
 
+  // The per-head flags and the matrix share one enable, any head visible,
+  // so that they rest together behind one clock gate while no head waits
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_row
 
+    logic time_next;
+    logic below_next;
+    logic horizon_next;
+
+    assign time_next    = limit_valid_q && |ts_order(head[p].key_ts, limit_q);
+    assign below_next   = key_less(head_key[p], frontier);
+    assign horizon_next = !horizon_valid || key_less(head_key[p], horizon_key);
+
     always_ff @(posedge clk) begin
-      if (head_valid[p]) begin
-        time_q[p]    <= limit_valid_q && |ts_order(head[p].key_ts, limit_q);
-        below_q[p]   <= key_less(head_key[p], frontier);
-        horizon_q[p] <= !horizon_valid || key_less(head_key[p], horizon_key);
+      if (!rst_n) begin
+        time_q[p]    <= 1'b0;
+        below_q[p]   <= 1'b0;
+        horizon_q[p] <= 1'b0;
+      end else if (|head_valid) begin
+        time_q[p]    <= head_valid[p] ? time_next : time_q[p];
+        below_q[p]   <= head_valid[p] ? below_next : below_q[p];
+        horizon_q[p] <= head_valid[p] ? horizon_next : horizon_q[p];
       end
     end
 
@@ -210,8 +278,10 @@ module hsm_sequencer
         assign pair_less = order[1] || (order[0] && (PORT_W'(p) - low) < (PORT_W'(q) - low));
 
         always_ff @(posedge clk) begin
-          if (head_valid[p] && head_valid[q]) begin
-            less_q[p][q] <= pair_less;
+          if (!rst_n) begin
+            less_q[p][q] <= 1'b0;
+          end else if (|head_valid) begin
+            less_q[p][q] <= (head_valid[p] && head_valid[q]) ? pair_less : less_q[p][q];
           end
         end
       end else begin : g_none
@@ -286,8 +356,7 @@ module hsm_sequencer
   // Frontier and sequence number
   // ==========================================================================
 
-  logic [HALF-1:0] seq_low;
-  logic [HALF-1:0] seq_high;
+  logic [SEQ_W-1:0] seq;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -297,18 +366,24 @@ module hsm_sequencer
     end
   end
 
-  // The high half steps on the low half's carry to keep one adder a stage
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      seq_low  <= '0;
-      seq_high <= '0;
-    end else if (cfg.seq_base_load) begin
-      seq_low  <= cfg.seq_base[HALF-1:0];
-      seq_high <= cfg.seq_base[SEQ_W-1:HALF];
-    end else if (release_now) begin
-      seq_low <= seq_low + 1'b1;
-      if (&seq_low) begin
-        seq_high <= seq_high + 1'b1;
+  // The number steps in 16-bit pieces, each on the all-ones of the pieces
+  // below it, so no carry runs further than one piece in a cycle
+  for (genvar k = 0; k < SEQ_W / SEQ_PIECE; k++) begin : g_seq_piece
+    logic carry;
+
+    if (k == 0) begin : g_first
+      assign carry = 1'b1;
+    end else begin : g_upper
+      assign carry = &seq[SEQ_PIECE*k-1:0];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        seq[SEQ_PIECE*k+:SEQ_PIECE] <= '0;
+      end else if (cfg.seq_base_load) begin
+        seq[SEQ_PIECE*k+:SEQ_PIECE] <= cfg.seq_base[SEQ_PIECE*k+:SEQ_PIECE];
+      end else if (release_now && carry) begin
+        seq[SEQ_PIECE*k+:SEQ_PIECE] <= seq[SEQ_PIECE*k+:SEQ_PIECE] + 1'b1;
       end
     end
   end
@@ -331,7 +406,7 @@ module hsm_sequencer
   seq_msg_t release_data;
 
   always_comb begin
-    release_data.seq       = {seq_high, seq_low};
+    release_data.seq       = seq;
     release_data.port      = winner;
     release_data.injected  = chosen.injected;
     release_data.priv_firm = chosen.priv_firm;
@@ -354,7 +429,7 @@ module hsm_sequencer
   // Status and counters
   // ==========================================================================
 
-  assign cfg.next_seq       = {seq_high, seq_low};
+  assign cfg.next_seq       = seq;
   assign cfg.seq_idle       = !out.valid && !(|head_valid);
 
   assign stat.released      = release_now;

@@ -515,6 +515,47 @@ module tb_sequencer;
     drain(10000);
   endtask
 
+  // A head that arrives at an empty active port waits until the horizon
+  // minimum has dropped that port's own watermark leaf, at most 4 cycles
+  // more than the 1 of an unconstrained head. With the other ports disabled
+  // after reset the minimum holds no leaf and the pop comes after 1 cycle.
+  // With them active and silent far ahead it holds the port's own leaf and
+  // the pop comes after exactly 5.
+  task automatic test_empty_arrival();
+    int expected[2] = '{1, 5};
+    int visible;
+    int popped;
+    int n;
+    setup(13'd8191, 100);
+    for (int round = 0; round < 2; round++) begin
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (round == 0) add_event(p, cycle + 1, EV_DISABLE, 0);
+        else begin
+          add_event(p, cycle + 1, EV_ENABLE, 0);
+          add_event(p, cycle + 2, EV_HEARTBEAT, tod + 64'(100000));
+        end
+      end
+      run_cycles(30);
+      add_event(0, cycle + 1, EV_MESSAGE, tod + 64'(10));
+      visible = -1;
+      popped  = -1;
+      n       = 0;
+      while (popped < 0 && n < 100) begin
+        @(negedge clk);
+        if (visible < 0 && drive_valid[0]) visible = n;
+        if (pop_seen[0]) popped = n;
+        n++;
+      end
+      $display("empty arrival, round %0d: popped %0d cycles after the head is visible", round,
+               popped - visible);
+      check(visible >= 0 && popped >= 0, "empty arrival: head not seen or not popped");
+      check(popped - visible == expected[round],
+            $sformatf("empty arrival: popped after %0d cycles, %0d expected", popped - visible,
+                      expected[round]));
+      drain(1000);
+    end
+  endtask
+
   // Reset under traffic, then a head in the first cycle after reset
   task automatic test_reset();
     setup(13'd500, 70);
@@ -647,6 +688,7 @@ module tb_sequencer;
       "reenable":              test_reenable();
       "rate":                  test_rate();
       "latency":               test_latency();
+      "empty_arrival":         test_empty_arrival();
       "reset":                 test_reset();
       "cex_empty_after_reset": test_cex_empty_after_reset();
       "cex_after_pop":         test_cex_after_pop();

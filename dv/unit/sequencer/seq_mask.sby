@@ -1,0 +1,28 @@
+# ============================================================================
+# seq_mask.sby : proof that a release never sees the held mask_q
+# ============================================================================
+# Run from the repository root:
+#   sby -f -d build/seq_mask dv/unit/sequencer/seq_mask.sby
+
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top seq_mask_top hsm_pkg.sv hsm_port_if.sv hsm_seq_if.sv hsm_cfg_if.sv hsm_stat_if.sv hsm_seq_horizon.sv hsm_sequencer.sv seq_mask_check.sv seq_mask_bind.sv seq_mask_top.sv
+prep -top seq_mask_top
+
+[files]
+rtl/pkg/hsm_pkg.sv
+rtl/if/hsm_port_if.sv
+rtl/if/hsm_seq_if.sv
+rtl/if/hsm_cfg_if.sv
+rtl/if/hsm_stat_if.sv
+rtl/sequencer/hsm_seq_horizon.sv
+rtl/sequencer/hsm_sequencer.sv
+dv/unit/sequencer/seq_mask_check.sv
+dv/unit/sequencer/seq_mask_bind.sv
+dv/unit/sequencer/seq_mask_top.sv
