@@ -90,6 +90,7 @@ beat. The following table gives the beats of each event kind.
    ``EVT_ACK``         ``RPT_ACK``                            none
    ``EVT_REJECT``      ``RPT_REJECT``                         none
    ``EVT_FILL``        ``RPT_FILL`` aggressor, then resting   ``MD_TRADE``
+                       (uncross: bid, then offer)
    ``EVT_CANCELLED``   ``RPT_CANCELLED``                      none
    ``EVT_REPLACED``    ``RPT_REPLACED``                       none
    ``EVT_LEVEL``       none                                   ``MD_LEVEL``
@@ -119,6 +120,8 @@ event.
    Fill, resting        aggressor = 0, contra_session as session, inverted side,
                         contra_order_id as order_id, instrument, quantity[15:0],
                         price, contra_leaves as leaves
+   Uncross fill, bid    as Fill, aggressor, but with aggressor = 0
+   Uncross fill, offer  as Fill, resting
    Control ack          session, instrument, client_id
    Mass ack             session, client_id
    ==================== ==========================================================
@@ -130,11 +133,19 @@ The following table gives the market-data fields taken from the event.
    ============== =====================================================
    Update         Fields copied from the event
    ============== =====================================================
-   Level, Trade   side, instrument, price, quantity
-   Auction        instrument, price, quantity
+   Level          side, instrument, price, quantity
+   Trade          side, instrument, price, quantity, auction
+   Auction        side, instrument, price, quantity, client_id[31:0] as
+                  imbalance
    Phase          instrument, phase
    Reference      instrument, price
    ============== =====================================================
+
+An uncross fill is an ``EVT_FILL`` with ``auction`` set. Its main fields
+hold the bid and its contra fields the offer, so the bid's report comes
+first, and both reports carry aggressor 0. Its trade update carries the
+event's side, which the lane sets to 0, and ``auction`` 1. The trade update
+of every other fill carries ``auction`` 0.
 
 The trade update of a fill is queued in the same cycle as its two reports.
 It can leave before, between or after them, because the two channels are
@@ -197,18 +208,22 @@ are placed in RAM through the RAM wrappers, and smaller ones are flops.
    Queue                  Entries Bits  Implementation
    ====================== ======= ===== =========================
    Order FIFO             258     70    ``hsm_fifo_ram``, 256 in RAM
-   Event FIFO per source  16      243   ``hsm_out_merger_fifo``
-   Report queue           4       289   ``hsm_out_merger_fifo``
-   Market-data queue      4       146   ``hsm_out_merger_fifo``
-   Output buffer, each    2       256   ``hsm_fifo_flop``
+   Event FIFO per source  16      244   ``hsm_out_merger_fifo``
+   Report queue           4       290   ``hsm_out_merger_fifo``
+   Market-data queue      4       179   ``hsm_out_merger_fifo``
+   Report output buffer   2       257   ``hsm_fifo_flop``, beat and fill mark
+   Market-data output     2       256   ``hsm_fifo_flop``
+   buffer
    ====================== ======= ===== =========================
 
 The report queue keeps only the event fields that report beats use. The
 market-data queue holds the update already reduced to its fields.
 ``hsm_out_merger_fifo`` is a flop FIFO with a power-of-two depth that shows
-its two oldest entries and can take or give two entries in a cycle. Its
-room flags come from the registered count, so a pop never frees room in the
-same cycle. Both channel queues hold four entries so that a pair can enter
+its two oldest entries and can take or give two entries in a cycle. The
+two oldest entries are copies held in output registers, loaded from the
+storage, from the register behind them or from the inputs, so the drain
+selector reads flops and not a 16-way selection. Its room flags come from
+the registered count, so a pop never frees room in the same cycle. Both channel queues hold four entries so that a pair can enter
 while two items still wait.
 
 8. Status and counters
@@ -227,9 +242,14 @@ after the transfer on the port. The following table gives them.
    ``stat.report``          every report beat transferred
    ``stat.reject``          every ``RPT_REJECT`` beat transferred
    ``stat.reject_reason``   the reason of that reject, held until the next
-   ``stat.fill``            every aggressor fill beat (one per fill)
+   ``stat.fill``            the first report beat of every fill (one per
+                            fill, also for an uncross fill)
    ``stat.md_update``       every market-data beat transferred
    ======================== ===============================================
+
+The first beat of a fill carries a mark beside it in the output buffer,
+because both beats of an uncross fill have aggressor 0. The fill strobe
+counts that mark.
 
 ``cfg.run`` is not used. The merger drains whatever it holds whether the
 engine runs or not, so that the engine can reach idle after a stop.
@@ -436,29 +456,36 @@ by these tests.
 13. Implementation
 ==================
 
-The merger alone was synthesized by hand, outside the make targets, at full
-size for the slow corner at 600 MHz, before layout and with the port delays of the engine constraints.
-The following table gives the result.
+``make synth`` builds the merger alone at full size for the slow corner at
+600 MHz, before layout, with 30 percent of the period for each port. The
+following table gives the result of that run.
 
-.. table:: Synthesis at full size
+.. table:: Synthesis at full size (``make synth``)
 
    ====================== ==================================================
    Item                   Value
    ====================== ==================================================
-   Cells                  75,629
-   Registers              21,753
-   Area                   12,555 um\ :sup:`2`
-   Worst setup slack      +95 ps, lane FIFO read pointer to the order FIFO
-                          pop
+   Cells                  109,538
+   Registers              26,291
+   Worst setup slack      -68 ps before repair, -49 ps in the layout
+                          estimate, from the report queue count through
+                          the beat push into the wrap of the report
+                          channel counter (``hsm_count64``)
    RAM macros             4 register files of 128 x 64 (order FIFO)
    ====================== ==================================================
 
-These figures were taken with one event taken per cycle and two-entry
-channel queues, before the paired drain was added. The second read port of
-each event FIFO adds a 16:1 selection of 243 bits per source, and the pair
-decision lengthens the path from the event FIFO heads to the pops.
+The miss comes from ``hsm_count64``, whose wrap is now taken from the carry
+of its 32-bit low half, so the late step of the counter runs through that
+carry. With the earlier counter, which formed the wrap from the low half
+alone, the same build met the clock with +49 ps (+89 ps in the estimate).
+The event FIFOs hold their two oldest entries in output registers, so the
+drain selector starts from flops. The order FIFO keeps its count in a
+register whose steps are formed ahead of the pop. The longest paths of the
+merger itself run from the pending set through the pair decision into the
+order FIFO.
 
-Most registers are the five event FIFOs (19,440 bits). They stay in flops
+Most registers are the five event FIFOs (19,520 bits and two output
+registers of 244 bits each). They stay in flops
 because each is just under 4,096 bits. A 128-entry FIFO in RAM would hold
 eight times as many events in four register-file macros per source, at the
 cost of two more cycles on the event path.

@@ -41,6 +41,7 @@ module hsm_out_merger
     logic [SEQ_W-1:0]       seq;
     logic                   late;
     logic [3:0]             kind;
+    logic                   auction;
     logic [REASON_W-1:0]    reason;
     logic                   side;
     logic [INSTR_W-1:0]     instrument;
@@ -59,10 +60,12 @@ module hsm_out_merger
     logic [SEQ_W-1:0]   seq;
     logic               late;
     logic [3:0]         md_type;
+    logic               auction;
     logic               side;
     logic [INSTR_W-1:0] instrument;
     logic [PRICE_W-1:0] price;
     logic [TOTAL_W-1:0] quantity;
+    logic [TOTAL_W-1:0] imbalance;
     logic [1:0]         phase;
   } md_item_t;
 
@@ -105,6 +108,7 @@ module hsm_out_merger
     item.seq             = seq;
     item.late            = late;
     item.kind            = evt.kind;
+    item.auction         = evt.auction;
     item.reason          = evt.reason;
     item.side            = evt.side;
     item.instrument      = evt.instrument;
@@ -128,14 +132,22 @@ module hsm_out_merger
     item.md_type    = md_type(evt.kind);
     item.instrument = evt.instrument;
     case (evt.kind)
-      EVT_FILL, EVT_LEVEL: begin
+      EVT_FILL: begin
+        item.auction  = evt.auction;
+        item.side     = evt.side;
+        item.price    = evt.price;
+        item.quantity = evt.quantity;
+      end
+      EVT_LEVEL: begin
         item.side     = evt.side;
         item.price    = evt.price;
         item.quantity = evt.quantity;
       end
       EVT_AUCTION: begin
-        item.price    = evt.price;
-        item.quantity = evt.quantity;
+        item.side      = evt.side;
+        item.price     = evt.price;
+        item.quantity  = evt.quantity;
+        item.imbalance = evt.client_id[TOTAL_W-1:0];
       end
       EVT_REFERENCE: begin
         item.price = evt.price;
@@ -429,6 +441,7 @@ module hsm_out_merger
   logic                             report_valid;
   logic                             report_ready;
   logic         [       BEAT_W-1:0] report_out_data;
+  logic                             report_out_first_fill;
   logic         [QUEUE_COUNT_W-1:0] report_out_count;
   logic                             report_beat_push;
   logic                             report_resting;
@@ -440,7 +453,8 @@ module hsm_out_merger
   assign report_beat_push = report_item_valid && report_out_ready;
   assign report_item_pop  = report_beat_push && (!report_is_fill || report_resting);
 
-  // A fill gives the aggressor beat, then the resting beat
+  // A fill gives the aggressor beat, then the resting beat. An uncross fill
+  // gives the bid, then the offer.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       report_resting <= 1'b0;
@@ -489,7 +503,7 @@ module hsm_out_merger
         report_beat.order_id         = evt.contra_order_id;
         report_beat.tail.fill.leaves = evt.contra_leaves;
       end else begin
-        report_beat.aggressor        = 1'b1;
+        report_beat.aggressor        = !evt.auction;
         report_beat.side             = evt.side;
         report_beat.order_id         = evt.order_id;
         report_beat.tail.fill.leaves = evt.leaves;
@@ -504,18 +518,20 @@ module hsm_out_merger
       .value(report_channel_seq)
   );
 
+  // The first beat of each fill carries a mark beside the beat for the fill
+  // counter, because both beats of an uncross fill have aggressor 0
   hsm_fifo_flop #(
-      .WIDTH(BEAT_W),
+      .WIDTH(BEAT_W + 1),
       .DEPTH(QUEUE_DEPTH)
   ) u_report_out (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (report_beat_push),
       .in_ready (report_out_ready),
-      .in_data  (report_beat),
+      .in_data  ({report_is_fill && !report_resting, report_beat}),
       .out_valid(report_out_valid),
       .out_ready(report_ready),
-      .out_data (report_out_data),
+      .out_data ({report_out_first_fill, report_out_data}),
       .count    (report_out_count)
   );
 
@@ -552,6 +568,8 @@ module hsm_out_merger
     md_beat.instrument  = md_item.instrument;
     md_beat.price       = md_item.price;
     md_beat.quantity    = md_item.quantity;
+    md_beat.imbalance   = md_item.imbalance;
+    md_beat.auction     = md_item.auction;
     md_beat.phase       = md_item.phase;
   end
 
@@ -587,7 +605,7 @@ module hsm_out_merger
   // Counter strobes
   // ==========================================================================
 
-  // Only the type, reason and aggressor bits of the sent beat are counted
+  // Only the type and reason bits of the sent beat are counted
   /* verilator lint_off UNUSEDSIGNAL */
   exec_report_t report_sent;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -611,10 +629,8 @@ module hsm_out_merger
       if (stat.reject != (report_handshake && (report_sent.rpt_type == RPT_REJECT))) begin
         stat.reject <= report_handshake && (report_sent.rpt_type == RPT_REJECT);
       end
-      if (stat.fill != (report_handshake && (report_sent.rpt_type == RPT_FILL) &&
-                        report_sent.aggressor)) begin
-        stat.fill <= report_handshake && (report_sent.rpt_type == RPT_FILL) &&
-            report_sent.aggressor;
+      if (stat.fill != (report_handshake && report_out_first_fill)) begin
+        stat.fill <= report_handshake && report_out_first_fill;
       end
       if (stat.md_update != md_handshake) begin
         stat.md_update <= md_handshake;

@@ -30,13 +30,22 @@ module hsm_out_merger_fifo #(
     $error("hsm_out_merger_fifo: DEPTH must be a power of two from 2");
   end
 
-  logic [  WIDTH-1:0] mem        [DEPTH];
+  logic [  WIDTH-1:0] mem         [DEPTH];
   logic [  PTR_W-1:0] write_ptr;
   logic [  PTR_W-1:0] write_next;
   logic [  PTR_W-1:0] read_ptr;
-  logic [  PTR_W-1:0] read_next;
+  logic [  PTR_W-1:0] third_ptr;
+  logic [  PTR_W-1:0] fourth_ptr;
   logic [COUNT_W-1:0] push_count;
   logic [COUNT_W-1:0] pop_count;
+  logic [COUNT_W-1:0] count_next;
+  logic [  WIDTH-1:0] first_q;
+  logic [  WIDTH-1:0] second_q;
+  logic [  WIDTH-1:0] third;
+  logic [  WIDTH-1:0] fourth;
+  logic [  WIDTH-1:0] place       [    4];
+  logic               load_first;
+  logic               load_second;
 
   // Status from the registered count
   assign room_one     = count <= COUNT_W'(DEPTH - 1);
@@ -46,12 +55,12 @@ module hsm_out_merger_fifo #(
 
   // Pointers wrap on their own because the depth is a power of two
   assign write_next   = write_ptr + 1'b1;
-  assign read_next    = read_ptr + 1'b1;
-  assign out_first    = mem[read_ptr];
-  assign out_second   = mem[read_next];
+  assign third_ptr    = read_ptr + PTR_W'(2);
+  assign fourth_ptr   = read_ptr + PTR_W'(3);
 
   assign push_count   = COUNT_W'(push_first) + COUNT_W'(push_second);
   assign pop_count    = COUNT_W'(pop_first) + COUNT_W'(pop_second);
+  assign count_next   = count + push_count - pop_count;
 
   // Storage
   always_ff @(posedge clk) begin
@@ -77,9 +86,45 @@ module hsm_out_merger_fifo #(
         read_ptr <= read_ptr + PTR_W'(pop_count);
       end
       if (push_count != pop_count) begin
-        count <= count + push_count - pop_count;
+        count <= count_next;
       end
     end
   end
+
+  // ==========================================================================
+  // Output registers
+  // ==========================================================================
+
+  // The two oldest entries are held in registers, so readers see flops and
+  // not the storage multiplexer. Place q is the q-th oldest entry after this
+  // cycle's writes, taken from the registers, the storage or the inputs. The
+  // pops only select among places.
+  assign third  = mem[third_ptr];
+  assign fourth = mem[fourth_ptr];
+
+  always_comb begin
+    place[0] = (count > COUNT_W'(0)) ? first_q : in_first;
+    place[1] = (count > COUNT_W'(1)) ? second_q : (count == COUNT_W'(1)) ? in_first : in_second;
+    place[2] = (count > COUNT_W'(2)) ? third : (count == COUNT_W'(2)) ? in_first : in_second;
+    place[3] = (count > COUNT_W'(3)) ? fourth : (count == COUNT_W'(3)) ? in_first : in_second;
+  end
+
+  assign load_first  = (count_next != '0) && (pop_first || (count == '0));
+  assign load_second = (count_next > COUNT_W'(1)) && (pop_first || (count <= COUNT_W'(1)));
+
+  always_ff @(posedge clk) begin
+    if (load_first) begin
+      first_q <= pop_second ? place[2] : pop_first ? place[1] : place[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_second) begin
+      second_q <= pop_second ? place[3] : pop_first ? place[2] : place[1];
+    end
+  end
+
+  assign out_first  = first_q;
+  assign out_second = second_q;
 
 endmodule

@@ -168,11 +168,11 @@ module tb_merger;
         end
         reports_seen++;
         if (report_beat.rpt_type == RPT_REJECT) rejects_seen++;
-        if ((report_beat.rpt_type == RPT_FILL) && report_beat.aggressor) fills_seen++;
         last_progress = cycle;
       end
       if (md_if.tvalid && md_if.tready) begin
         reference.check_update(md_if.tdata, cycle);
+        if (md_update_t'(md_if.tdata).md_type == MD_TRADE) fills_seen++;
         if (md_if.tlast !== 1'b1) begin
           errors++;
           $display("MISMATCH market-data TLAST low at cycle %0d", cycle);

@@ -57,8 +57,9 @@ package tb_merger_pkg;
           beat.instrument = evt.instrument;
           beat.quantity = evt.quantity[15:0];
           beat.tail.fill.price = evt.price;
+          // An uncross fill reports the bid, then the offer, both passive
           if (!resting) begin
-            beat.aggressor = 1'b1;
+            beat.aggressor = !evt.auction;
             beat.side = evt.side;
             beat.order_id = evt.order_id;
             beat.tail.fill.leaves = evt.leaves;
@@ -97,11 +98,14 @@ package tb_merger_pkg;
           beat.side = evt.side;
           beat.price = evt.price;
           beat.quantity = evt.quantity;
+          if (evt.kind == EVT_FILL) beat.auction = evt.auction;
         end
         EVT_AUCTION: begin
           beat.md_type = MD_AUCTION;
+          beat.side = evt.side;
           beat.price = evt.price;
           beat.quantity = evt.quantity;
+          beat.imbalance = evt.client_id[31:0];
         end
         EVT_PHASE: begin
           beat.md_type = MD_PHASE;
@@ -187,6 +191,8 @@ package tb_merger_pkg;
       check_field("md", "price", 64'(got.price), 64'(want.price), cycle);
       check_field("md", "quantity", 64'(got.quantity), 64'(want.quantity), cycle);
       check_field("md", "phase", 64'(got.phase), 64'(want.phase), cycle);
+      check_field("md", "imbalance", 64'(got.imbalance), 64'(want.imbalance), cycle);
+      check_field("md", "auction", 64'(got.auction), 64'(want.auction), cycle);
       check_field("md", "reserved", 64'(got.reserved), 64'(want.reserved), cycle);
     endfunction
 
