@@ -26,6 +26,11 @@ lists its units.
    ``hsm_sweep``          Price-time sweep of the opposite side, FOK
                           pre-check
    ``hsm_cancel``         Cancel, replace and mass cancel
+   ``hsm_uncross``        Uncross: occupancy rows, price search hand-off,
+                          auction event and allocation
+   ``hsm_uncross_gather`` Level totals of the uncross, one quad a cycle
+   ``hsm_auction``        Uncross price search (see the auction unit
+                          specification)
    ``hsm_lane_book_mux``  Sharing of the book ports between the three engines
    ``hsm_order_store``    Record banks, slot valid flags, free-slot queue
    ``hsm_price_ladder``   Level banks, occupancy bitmaps, best prices,
@@ -35,8 +40,8 @@ lists its units.
    ====================== ===================================================
 
 The engines talk through the lane interfaces ``hsm_store_if``,
-``hsm_ladder_if``, ``hsm_sweep_if`` and ``hsm_cancel_if``. At any time one
-engine owns the book ports, and the trailing stage writes only in a cycle
+``hsm_ladder_if``, ``hsm_sweep_if``, ``hsm_cancel_if`` and
+``hsm_uncross_if``. At any time one engine owns the book ports, and the trailing stage writes only in a cycle
 in which the owner does not write, so requests never collide.
 
 The book lives in two banked RAMs. The order store keeps one record per
@@ -119,10 +124,22 @@ full size.
    Best prices            512 entries of valid and level             flops    reset
    Instrument table copy  256 × 42 bits (global instrument, base)    RAM      written first
    Command FIFO           4 commands                                 flops    reset
+   Uncross rows           2 × 256 bits                               flops    written first
+   Uncross quad FIFO      8 × 140 bits                               flops    reset
    Event FIFO             8 events                                   flops    reset
    ====================== ========================================== ======== ==============
 
-A record has five slices, each with its own write enable, so the link
+The occupancy bitmaps are 131,072 flops a lane at full size (512 rows of
+256 bits), the largest block of flops in the engine. They stay in flops,
+because a bitmap held in RAM would add accesses to every add and cancel
+beyond their budgets of 4 and 5 book RAM accesses. The flop count of the
+whole lane is given by ``make synth`` in the README.
+
+The fields of a record take 127 bits, so they fit the 128-bit record of
+the requirements, but the record is stored as five 32-bit slices of 160
+bits. The RAM macros have no write mask, so a field group can be written
+without a read only when it has a column of macros of its own. A record
+has five slices, each with its own write enable, so the link
 updates of an unlink write one slice and need no read. The NEXT slice
 carries the fields that every order of a level shares, which lets a
 neighbour's next link be written whole. No field of another order can
@@ -190,8 +207,9 @@ idle cycle of their bank.
    \                  1     Record and valid flag captured
    \                  2     Stale and owner checks. Level read and instrument table read,
                             first link written, valid flag cleared, slot queued for reuse.
-                            An order alone at its level clears its bitmap bit, and a row
-                            read looks for the next best price when that level was best
+                            An order alone at its level clears its bitmap bit and reads
+                            its row, whose search gives the next best price when that
+                            level was best
    \                  3     Second link written for an order in the middle of its level,
                             CANCELLED, next command taken
    \                  4     Trailing stage: level written, LEVEL, best price updated
@@ -206,9 +224,11 @@ idle cycle of their bank.
 
 The sweep reads the head record of the best opposite level and takes two
 cycles for each fill: one to read the next record and one to fill against
-it. When the record read is the tail of its level, the occupancy row is
-read beside it and the next level is held in a flop, so the first fill at
-the next level comes four cycles after the last fill at the previous one. An
+it. The occupancy row is read beside every record and the next level is
+held in a flop, so the first fill at the next level comes four cycles
+after the last fill at the previous one. The row is read whether or not the
+record is the tail, because the tail compare on the RAM word would come too
+late for the enable of the row registers. An
 iceberg whose visible part is used up while other orders wait behind it
 moves to the tail of the level with three record writes over three cycles.
 At the end of the sweep the remainder is cancelled (IOC, FOK or
@@ -226,9 +246,11 @@ Each has a fixed outcome.
   slot is seen by that read.
 * Slot valid flags. The row read forwards a flag set or cleared in the same
   cycle.
-* Occupancy bitmaps. The occupancy bit of a row read forwards a bit written
-  in the same cycle. The row itself and the next-level search see the row
-  before the write. They meet a write of the same row only when a cancel
+* Occupancy bitmaps. A bit write is held for one cycle in a pending
+  register before it reaches its row, so the late write request drives no
+  row enable. Every row read forwards the pending write. The occupancy bit
+  of a row read also forwards a bit written in the same cycle. The row
+  itself and the next-level search see the row before that write. They meet a write of the same row only when a cancel
   empties a best level and searches from it, and that level is left out of
   the search. A checker asserts that no other write meets a row read.
 * Best prices. The lookup forwards a best price written in the same cycle,
@@ -250,7 +272,9 @@ one-entry hold register until the next event arrives or the command ends,
 so the final event of a message is marked ``last`` when the command ends,
 including a mass cancel whose length is not known in advance. A command
 with ``last`` set that gives no event produces one ``EVT_NONE`` event with
-``last`` set. The order of events within a message is the one that the
+``last`` set. The uncross commands of a walk carry no end mark, so the
+event that ``CMD_END`` marks is the last event of the walk, and the walk
+ends with ``EVT_NONE`` only when none of its uncrosses gave an event. The order of events within a message is the one that the
 interface specification gives. The following table lists the events and the
 fields that each carries. Fields not named are zero.
 
@@ -271,6 +295,11 @@ fields that each carries. Fields not named are zero.
    REPLACED      side, instrument, session and order ID of the order, new open
                  quantity, client ID of the replace
    LEVEL         side, instrument, price (``base + level``), visible total
+   AUCTION       instrument, price (uncross or reference price), volume in
+                 quantity, surplus side, imbalance in client ID bits 31:0
+   Uncross FILL  ``auction`` set, side 0, instrument, session, order ID and
+                 leaves of the bid, quantity, price, contra session, contra
+                 order ID and contra leaves of the offer, client ID 0
    NONE          ``last`` only
    ============= ===================================================================
 
@@ -340,6 +369,135 @@ records in price-time order, reading one record every three cycles, and
 applies the self-trade rule of the interface specification. The order is
 cancelled with reason FOK and no fill when the sum falls short.
 
+Uncross
+-------
+
+``CMD_UNCROSS`` runs the opening uncross of one instrument in three steps:
+the level totals are gathered and handed to the price search, the auction
+event is emitted, and the volume is allocated head against head. The
+uncross engine owns the book ports for the whole command.
+
+The gather reads the offer row and then the bid row of the instrument
+(cycles 0 and 1) and starts the price search in cycle 2. The offer pass
+then visits, in ascending order, every quad of four levels that holds an
+offer, and the bid pass visits, in descending order, every quad that holds
+an order of either side. A quad is picked from a pending-quad flop vector
+by a priority tree, read from the four level banks in the next cycle
+(only the banks whose level is occupied on the side of the pass, and no
+read at all for a bid-pass quad without a bid), captured, and summed to
+33-bit visible plus hidden totals in a fourth cycle. An eight-entry FIFO
+decouples this pipeline from ``quad_ready``. A quad is picked only while
+the FIFO has an entry for every quad in flight, because the merged RAM
+data is valid for one cycle only. Each pass ends with a ``side_end``
+token. One quad is read per cycle, so the search is fed at its full rate.
+
+When the search answers, the engine emits ``EVT_AUCTION`` with the
+uncross price ``base + price_level``, the volume in ``quantity``, the
+surplus side in ``side`` and the imbalance in ``client_id[31:0]``. Without
+a cross the event carries the reference price and zeros, and the command
+ends there.
+
+The allocation keeps the level entry and the head record of the current
+level of each side in flops. The first levels are the best prices. The
+fill quantity is the smaller of the two shown parts and the volume left,
+and the comparisons that choose it are taken in the cycle that captures a
+head record, so the fill cycle needs one subtraction a field. Each fill
+gives one ``EVT_FILL`` with ``auction`` set, the bid in the main fields and
+the offer in the contra fields, the uncross price and client ID 0. A head
+whose shown part is used up then takes one of the actions in the following
+table, bid side first.
+
+.. table:: Uncross actions on a used-up head
+
+   ================================ ==============================================
+   Case                             Action
+   ================================ ==============================================
+   Open quantity 0, others behind   Next order's previous link written, valid
+                                    flag cleared, slot freed, next head read
+   Open quantity 0, alone           Valid flag cleared, slot freed, bitmap bit
+                                    cleared, row searched for the next level,
+                                    best price written, LEVEL with total 0
+   Hidden quantity left, alone      Shows ``min(display, open)`` again in place,
+                                    no RAM access
+   Hidden quantity left, others     Moved to the tail with three record writes,
+   behind                           as in the sweep, next head read
+   ================================ ==============================================
+
+A head that is only partly filled stays in flops. When the volume is
+allocated, each side whose level still holds orders writes its level entry
+and the quantity slice of its head and emits a LEVEL event, bid side first.
+Slots are freed in event order, the bid before the offer when one fill
+takes both. Self-trade prevention, post-only and time in force play no
+part.
+
+The following table gives the cycles of one uncross. ``Na`` is the number
+of quads that hold an offer and ``Nb`` the number that hold an order of
+either side. The search part is the latency of ``hsm_auction`` from the
+cycle in which the second ``side_end`` is taken to ``result_valid``, which
+the auction unit specification gives as 16 cycles. The figures are checked
+by ``lane_uncross_perf``.
+
+.. table:: Uncross cycles, counted from the cycle the command is taken
+
+   ============================================= =========================================
+   Part                                          Cycles
+   ============================================= =========================================
+   Occupancy rows and search start               3
+   Gather, up to the second ``side_end`` taken   ``Na + Nb + 8``
+   Search, to ``result_valid``                   16
+   No cross: auction event and end, to the next  3
+   command
+   Cross: result to the first fill               7
+   Each fill, to the next fill                   see below
+   End steps after the last fill's action        3
+   ============================================= =========================================
+
+An uncross without a cross therefore takes ``Na + Nb + 30`` cycles. The
+level of the best bid is read beside the auction event, and the offer level
+beside the capture of the bid head. The cycles from one fill to the next
+depend on what the fill used up, as the following table gives. A fill that
+ends the allocation leaves out the reads of the next heads.
+
+.. table:: Cycles between uncross fills
+
+   ======================================================= ======
+   Fill                                                    Cycles
+   ======================================================= ======
+   One head leaves, its level keeps orders                 2
+   One iceberg shows again alone at its level              3
+   Both heads leave, both levels keep orders               4
+   One head leaves and empties its level                   5
+   One iceberg moves behind other orders                   5
+   Both heads leave and both levels empty                  7
+   Both heads are icebergs that move behind other orders,  9
+   or the bid moves and the offer's level empties
+   ======================================================= ======
+
+A head that leaves or empties its level takes its action in the fill cycle,
+and an offer head does so beside the level event of an emptied bid level.
+The new shown part of an iceberg joins the level totals in the cycle after
+its action, and a fill or an end step waits for it.
+Every step that ends reads the next missing level or head at once when its
+address is held in a flop. A level found by the row search of an emptied
+level waits one cycle, because the search result would reach the RAM
+address in the cycle it is formed. Level reads and bitmap clears of the
+uncross are decoded from flops and ``go`` alone, which the checker compares
+with the state machine.
+
+An uncross with ``F`` fills takes at most ``Na + Nb + 34 + 9 F`` cycles.
+
+An all-instruments change to OPEN sends one ``CMD_UNCROSS`` without its
+end mark for every configured instrument of the lane that enters OPEN, in
+ascending order, and ``CMD_END`` last. The lane runs them one after the
+other. The only thing an uncross waits for is room in the event FIFO, and
+the walk is the oldest message at the merger, so the lane's events drain
+and the walk cannot deadlock. A walk of 256 instruments takes the sum of
+the single uncrosses above. Without a cross every uncross takes at most
+``64 + 64 + 30`` cycles, so 256 of them take at most 40,448 cycles, and an
+uncross with ``F`` fills adds at most ``4 + 9 F``. The test ``lane_uncross_walk`` runs one walk
+over 256 random crossed books of 60 orders each at the full size with 70%
+event readiness and random command spacing, in 53,294 cycles.
+
 Flow control
 ============
 
@@ -360,13 +518,51 @@ never-used counter and the transient counter. The instrument table copy
 must be written again after reset. RAM contents are never read without a
 qualifying flag, so their value after reset does not matter.
 
+Register Enables
+================
+
+Every register of the engines loads only in the states that write it, and
+a control flag loads only when its value changes. The following table gives
+the enables of the wide registers. An idle lane therefore loads none of its
+engine registers.
+
+.. table:: Register enables
+
+   ====================== ===================================================
+   Registers              Enable
+   ====================== ===================================================
+   Matcher aggressor      Add lookup, moved replace
+   Matcher slot and ID    Slot or transient ID taken, moved replace
+   Remaining quantity     Add lookup, moved replace, end of the sweep
+   Resting part and price Decision cycle with ``go``
+   Sweep start values     Start window (``arm``)
+   Sweep head record      Record capture
+   Sweep level            Level capture, fill, iceberg refresh
+   FOK sums and rows      FOK states that change them
+   Cancel target          Order read, record capture of a mass cancel, pick
+   Cancel record          Record capture
+   Cancel scan word       Row load, next quad
+   Uncross level, head    Level or record capture, fill, action of the side
+   and slot of a side
+   Uncross result         ``result_valid``
+   Bitmap pending write   Bit write
+   Row read registers     Row read
+   ====================== ===================================================
+
+The sweep reads the occupancy row beside every record and the cancel reads
+it for every order alone at its level, so these row reads load the row
+registers more often than the search needs. The enables of those registers
+would otherwise wait for a RAM compare or a best-price compare.
+
 Performance
 ===========
 
 The following table gives the measured issue intervals and access counts,
 all from the test ``lane_perf`` with no event backpressure. The access
-target counts the record and level RAMs only. The free-slot queue and
-instrument table accesses are printed beside it.
+counts of this table cover the record and level RAMs only, with the
+free-slot queue and instrument table accesses beside them. The access
+target counts every SRAM of the lane, and its figures are given in the
+second table below.
 
 .. table:: Measured performance
 
@@ -378,9 +574,10 @@ instrument table accesses are printed beside it.
    Issue interval, replace moved          6 cycles      6 cycles      none
    Fill at one level                      2 cycles      2 cycles      none
    Fill at the next level                 none          4 cycles      none
-   Accesses, add to an occupied level     4 at most     4             none
-   Accesses, add to an empty level        4 at most     2             none
-   Accesses, cancel                       5 at most     5 worst,      free queue 0.17,
+   Book accesses, add to an occupied      none          4             none
+   level
+   Book accesses, add to an empty level   none          2             none
+   Book accesses, cancel                  none          5 worst,      free queue 0.17,
                                                         4.17 mean     table 1
    Mass cancel scan, no match             4 slots a     3.66 slots a  none
                                           cycle         cycle
@@ -411,28 +608,143 @@ The FOK figure counts from the cycle the command is taken to the cycle its
 first fill is formed, and the test checks it against 15 + k/4 for 1, 16
 and 256 levels.
 
+The top-level test ``top_sram_accesses`` counts every SRAM access of the
+lane, free-slot queue and instrument table copy included, per command. It
+runs each stream backlogged, then 48 adds and 60 cancels one at a time,
+first on a fresh store and again once every slot has been used and slots
+come from the free-slot queue. The following table gives the result. The
+book column counts the record and level RAMs alone.
+
+.. table:: Lane SRAM accesses per command
+
+   ================================ ====== ============= ============= ======
+   Command                          Target Fresh store   Reused store  Book
+   ================================ ====== ============= ============= ======
+   Add to an occupied level, mean   4      4.00          4.20          4.00
+   Add to an empty level, mean      4      2.00          2.20          2.00
+   Add, worst single command        4      4             5             4
+   Cancel at an occupied level,     5      5.70          5.70          4.50
+   mean
+   Cancel of an order alone at its  5      2.20          2.20          1.00
+   level, mean
+   Cancel, worst single command     5      7             7             5
+   ================================ ====== ============= ============= ======
+
+The cancels at an occupied level are half tails and half orders in the
+middle of their level, which write two links. Every cancel reads the
+instrument table copy once, and every fifth freed slot writes a free-queue
+word, so the cancel target is missed. Once slots
+come from the free-slot queue, every fifth add reads a word back, so the
+add target is missed too.
+
+The top-level test ``top_hot_instrument`` sends every message to one
+instrument with all ports backlogged and no backpressure, and logs the
+cycle in which the lane takes each command. The following table gives the
+rate after the first 200 commands of each phase and the lane cycles against
+the bound of 4 cycles an order and 2 a fill, with fills counted by the
+reference model.
+
+.. table:: Hot instrument
+
+   =============================== ========= ============ ==================
+   Phase                           Rate      Lane cycles  Bound
+   =============================== ========= ============ ==================
+   Non-crossing adds               200 M/s   3.00 a       4 a command
+                                             command
+   Cancels                         150 M/s   4.00 a       4 a command
+                                             command
+   20% crossing adds, 20% cancels  133 M/s   9,672        10,278
+   =============================== ========= ============ ==================
+
+Taken one at a time, crossing adds exceed 4 cycles plus 2 a fill by 1.4 to
+2.3 cycles on average (7.35 cycles for one fill, 5 cycles over at worst).
+The excess comes from the start of the sweep and from the 4 cycles that a
+move to the next level costs. The mix stays within the bound because a
+non-crossing add takes 3 cycles.
+
 Timing
 ======
 
 One lane at the layout size (64 instruments, 4,096 slots) was synthesized
-on its own by hand, outside the make targets, with flat ports around ``hsm_lane`` and the top-level clock of
-600 MHz at the slow corner. The following table gives the result, before
-any layout repair and with wires estimated from fan-out.
+on its own by hand, outside the make targets. The project synthesis script
+ran with ``hsm_lane`` as the top, the file list ``rtl/hsm.f``, the
+slow-corner libraries and macro libraries of ``make synth`` and the unit
+constraints ``syn/hsm_unit.sdc`` (600 MHz, 0.3 of the cycle on each side of
+a port). The following table gives the result, with ideal clocks and wires
+estimated from fan-out, before any layout repair.
 
-.. table:: Trial synthesis of one lane
+.. table:: Synthesis of one lane alone
 
    ========================= ===========================================
    Quantity                  Value
    ========================= ===========================================
-   Cells                     239,534 (52,521 registers)
-   RAM macros                71 of 2,048 × 39
-   Worst setup slack         −18 ps, on 12 endpoints
-   Total negative slack      −216 ps
+   Cells                     274,579 (61,121 registers)
+   RAM macros                71 of 2,048 × 39, 3 register files of
+                             128 × 64
+   Area                      278,250 µm²
+   Worst setup slack         −42 ps, on 4 endpoints
+   Total negative slack      −124 ps
+   Layout estimate           Clock met with 79 ps to spare
    ========================= ===========================================
 
-Every failing path ends on a macro address pin and runs through three
-unbuffered nets with fan-outs of 12 to 28, which take about 800 ps of the
-path before repair. Layout and the full size were not run.
+The four failing endpoints are the running supply of the price search
+(``store_carry`` and ``supply_low`` of stage 2, from ``part_bid``).
+Synthesis shares one adder between the running supply and the running
+demand, picks the operands with the pass flag and builds a ripple carry
+behind that select. Every path of the engines, the book and the banks meets
+the clock in this run.
+
+The first run of the lane with the uncross missed by 165 ps on about 500
+endpoints. The following table lists the paths that were shortened, each
+without a change to the cycle figures of the lane.
+
+.. table:: Timing changes of the lane
+
+   ================================== =============================================
+   Path                               Change
+   ================================== =============================================
+   ``go`` to the bitmap rows          Bit writes wait one cycle in a pending
+                                      register, which every row read forwards
+   Row address to the occupancy bit   The 16-level group is picked in the read
+                                      cycle and the bit from flops in the next
+   Row address                        Owner flags and an add lookup flag select it
+                                      by AND-OR
+   Best-price lookup                  Only the trailing stage's write is
+                                      forwarded, from its own flops
+   Level data to the record address   The book mux takes the head slot from the
+                                      level data after every other mux
+   Row read enables                   Read with every sweep record and for every
+                                      cancelled order alone at its level
+   Uncross book requests              Level and record reads, valid flag clears
+                                      and bitmap clears decoded from flops and
+                                      ``go``, checked against the state machine
+   Event FIFO room                    Registered from the next fill level
+   Resting part, price, level price   Formed a cycle before use
+   FOK sums                           Saturated at 2^16, so the adders are 17
+                                      bits wide
+   Level totals after a refresh       Upper half picked by the carry of the lower
+                                      half, and in the uncross a cycle after the
+                                      action
+   Reference difference of an uncross Split over the two row cycles
+   Next shown part of an iceberg      From the held record, not from the RAM word
+   Kept replace deltas                Compare registered in the check cycle
+   FOK range                          Registered in the row cycle
+   Price search key stage             High differences formed for both borrows a
+                                      stage early (auction unit specification)
+   Price search low sums              Upper half picked by the carry of the lower
+                                      half (auction unit specification)
+   ================================== =============================================
+
+Synthesis sizes adders and buffers to the time that is left, so a path
+near the limit moves by some tens of ps from one run to the next when
+unrelated logic changes.
+
+The same run at the full size (256 instruments, 32,768 slots) gives 898,275
+cells (188,977 registers) and misses by 1,524 ps before repair. The failing
+paths end on the address, enable and row-select pins of the RAM macros,
+whose nets reach up to 48 macros unbuffered, and start at the occupancy bit
+and the level data that decide a read. The layout estimate of that run
+misses by 1 ps. Layout was not run.
 
 Verification
 ============
@@ -494,6 +806,26 @@ moving through its RAM. The following table lists the tests.
    ``lane_full_*``          Full size (256 instruments, 32,768 slots): kill of
                             32,768 orders with one report each, sweeps,
                             20,000 random commands
+   ``lane_uncross``         One side empty, no cross, tied volume, tied
+                            imbalance with the reference inside, below, above
+                            and outside the 32-bit level range, the
+                            reference in the middle of the best run, crosses
+                            at levels 0 and 255, hidden quantity that decides
+                            the price, icebergs refreshed alone and behind
+                            others on both sides, equal orders, and a walk of
+                            four instruments sent back to back. The auction
+                            results are also checked against hand-worked
+                            values
+   ``lane_uncross_exhaust`` Uncross of a full store of 64 slots, then adds
+                            that take the freed slots in order
+   ``lane_uncross_walk``    Full size: walk of 256 instruments with random
+                            crossed books, with backpressure and spacing
+   ``lane_uncross_perf``    The uncross cycle formula for eleven books, exact
+                            for the search part and the fill intervals
+   ``lane_random_uncross*`` The random stream with every option, with
+                            instruments moving to a call phase and back
+                            through single uncrosses and walks, on 256 and
+                            64 slots
    ``order_store_*``        Order store against its reference, 64 and 4,096
                             slots
    ======================== ====================================================
@@ -503,10 +835,6 @@ Not Built
 
 The following features are not built yet.
 
-* ``CMD_UNCROSS``. The auction comes in a later release. The lane answers
-  the command with its end mark only (an ``EVT_NONE`` event when ``last`` is
-  set), so the message is closed and nothing hangs. ``CMD_END`` is a
-  barrier and is answered the same way, which is its final behaviour.
 * The FOK pre-check with an STP mode walks records one every three cycles
   and does not first check the level totals, so its first fill can come
   later than the four-levels-per-cycle figure.

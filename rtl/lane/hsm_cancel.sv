@@ -88,6 +88,24 @@ module hsm_cancel
   assign rec_tail = rec.next == target.slot;
   assign rec_alone = rec_head && rec_tail;
   assign kept_visible = min_qty(rec.visible, cmd.quantity);
+
+  // Level deltas as 17-bit differences, sign-extended in the trailing
+  // request. A kept replace takes the compare of its shown part from a flop
+  // set in the check cycle, so each delta is one subtraction.
+  logic [QTY_W:0] removed_hidden;
+  logic [QTY_W:0] trim_visible;
+  logic [QTY_W:0] trim_hidden;
+  logic           trim;
+
+  assign removed_hidden = {1'b0, rec.visible} - {1'b0, rec.open};
+  assign trim_visible   = {1'b0, cmd.quantity} - {1'b0, rec.visible};
+  assign trim_hidden    = {1'b0, cmd.quantity} - {1'b0, rec.open};
+
+  always_ff @(posedge clk) begin
+    if (state == S_ORDER_CHECK) begin
+      trim <= cmd.quantity < rec.visible;
+    end
+  end
   assign cancel_reason = !mass ? CXL_REQUESTED : cmd.kill ? CXL_KILL : CXL_MASS;
   assign own_best = (rec.side == SIDE_BUY) ? ladder.best_buy : ladder.best_sell;
   assign opp_best = (rec.side == SIDE_BUY) ? ladder.best_sell : ladder.best_buy;
@@ -315,11 +333,14 @@ module hsm_cancel
             store.write_record.next = rec_tail ? rec.prev : rec.next;
           end
           find_best_n = 1'b0;
+          // The row is read for every order alone at its level, so the
+          // enable of the row registers does not wait for the best-price
+          // compare. Only a best level uses the result.
           if (rec_alone) begin
             ladder.bit_write = 1'b1;
+            ladder.row_read  = 1'b1;
             if (own_best.valid && (own_best.level == rec.level)) begin
-              find_best_n     = 1'b1;
-              ladder.row_read = 1'b1;
+              find_best_n = 1'b1;
             end
           end
           if (removes) begin
@@ -365,7 +386,7 @@ module hsm_cancel
         port.trail.level.visible = lv.visible;
         port.trail.level.hidden  = lv.hidden;
         port.trail.visible_delta = '0 - TOTAL_W'(rec.visible);
-        port.trail.hidden_delta  = '0 - TOTAL_W'(rec.open - rec.visible);
+        port.trail.hidden_delta  = TOTAL_W'($signed(removed_hidden));
         port.trail.sum_event     = !rec_alone;
         port.trail.best_write    = find_best;
         port.trail.best_instr    = rec.instr;
@@ -415,9 +436,8 @@ module hsm_cancel
         port.trail.level.tail = lv.tail;
         port.trail.level.visible = lv.visible;
         port.trail.level.hidden = lv.hidden;
-        port.trail.visible_delta = '0 - TOTAL_W'(rec.visible - kept_visible);
-        port.trail.hidden_delta = TOTAL_W'(cmd.quantity - kept_visible) -
-            TOTAL_W'(rec.open - rec.visible);
+        port.trail.visible_delta = trim ? TOTAL_W'($signed(trim_visible)) : '0;
+        port.trail.hidden_delta = TOTAL_W'($signed(trim ? removed_hidden : trim_hidden));
         port.trail.sum_event = 1'b1;
         port.trail.emit = 1'b1;
         port.trail.evt = level_event(rec.side, cmd.instrument, cmd.base, '0);
@@ -539,25 +559,60 @@ module hsm_cancel
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= S_IDLE;
-    end else begin
+    end else if (state != state_next) begin
       state <= state_next;
     end
   end
 
+  // Load enables, one for each group the engine writes together
+  logic target_load;
+  logic rec_load;
+  logic scan_load;
+
+  assign target_load = (state == S_ORDER_READ) || ((state == S_ORDER_DATA) && mass) ||
+      ((state == S_MASS_PICK) && (quad_match != '0));
+  assign rec_load = state == S_ORDER_DATA;
+  assign scan_load = (state == S_MASS_LOAD) || (scan_step && quad_any && !scan_keep);
+
   always_ff @(posedge clk) begin
-    if (state != S_IDLE) begin
-      target     <= target_n;
+    if (target_load) begin
+      target <= target_n;
+      bad_id <= bad_id_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_load) begin
       rec        <= rec_n;
       slot_valid <= slot_valid_n;
-      bad_id     <= bad_id_n;
-      find_best  <= find_best_n;
       cross_buy  <= cross_buy_n;
       cross_sell <= cross_sell_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_load) begin
       scan_word  <= scan_word_n;
-      scan_row   <= scan_row_n;
       quad_mask  <= quad_mask_n;
-      quad_match <= quad_match_n;
       quad_index <= quad_index_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      find_best  <= 1'b0;
+      scan_row   <= '0;
+      quad_match <= '0;
+    end else begin
+      if (find_best != find_best_n) begin
+        find_best <= find_best_n;
+      end
+      if (scan_row != scan_row_n) begin
+        scan_row <= scan_row_n;
+      end
+      if (quad_match != quad_match_n) begin
+        quad_match <= quad_match_n;
+      end
     end
   end
 

@@ -4,15 +4,17 @@
 
 module hsm_lane
   import hsm_pkg::*;
+  import hsm_lane_pkg::*;
 #(
     parameter int LANE             = 0,
     parameter int LANE_INSTRUMENTS = 256,
     parameter int LANE_SLOTS       = 32768
 ) (
-    input logic                clk,
-    input logic                rst_n,
-          hsm_lane_cmd_if.lane cmd,
-          hsm_event_if.source  events
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+           hsm_lane_cmd_if.lane                            cmd,
+           hsm_event_if.source                             events,
+    output logic                [$clog2(LANE_SLOTS+1)-1:0] resting
 );
 
   localparam int IN_DEPTH = 4;
@@ -69,21 +71,41 @@ module hsm_lane
   hsm_store_if store ();
   hsm_ladder_if ladder ();
 
-  logic                     out_push;
-  event_t                   out_evt;
-  logic                     out_ready;
-  logic   [OUT_COUNT_W-1:0] out_count;
-  logic                     out_room;
-  logic                     quiet;
+  logic                       out_push;
+  event_t                     out_evt;
+  logic                       out_ready;
+  logic   [  OUT_COUNT_W-1:0] out_count;
+  logic                       out_room;
+  logic                       quiet;
+  logic                       forward_best;
+  logic   [LOCAL_INSTR_W-1:0] forward_instr;
+  logic                       forward_side;
+  best_t                      forward_value;
 
-  assign out_room = out_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_RESERVE);
+  // The room flag is a flop formed from the next fill level, so go reaches
+  // the engines straight from a register
+  logic   [  OUT_COUNT_W-1:0] out_count_next;
+  logic                       out_room_next;
+
+  assign out_count_next = out_count + OUT_COUNT_W'(out_push) -
+      OUT_COUNT_W'(events.valid && events.ready);
+  assign out_room_next = out_count_next <= OUT_COUNT_W'(OUT_DEPTH - OUT_RESERVE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_room <= 1'b1;
+    end else if (out_room != out_room_next) begin
+      out_room <= out_room_next;
+    end
+  end
 
   hsm_order_store #(
       .LANE_SLOTS(LANE_SLOTS)
   ) u_store (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .port (store)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .port     (store),
+      .occupancy(resting)
   );
 
   hsm_price_ladder #(
@@ -95,24 +117,32 @@ module hsm_lane
       .cfg_write     (cmd.cfg_write),
       .cfg_local     (cmd.cfg_local),
       .cfg_instrument(cmd.cfg_instrument),
-      .cfg_base      (cmd.cfg_base)
+      .cfg_base      (cmd.cfg_base),
+      .forward_best  (forward_best),
+      .forward_instr (forward_instr),
+      .forward_side  (forward_side),
+      .forward_value (forward_value)
   );
 
   hsm_matcher #(
       .LANE      (LANE),
       .LANE_SLOTS(LANE_SLOTS)
   ) u_matcher (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(in_valid),
-      .in_ready(in_ready),
-      .in_cmd  (in_cmd),
-      .out_push(out_push),
-      .out_evt (out_evt),
-      .out_room(out_room),
-      .store   (store),
-      .ladder  (ladder),
-      .quiet   (quiet)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (in_valid),
+      .in_ready     (in_ready),
+      .in_cmd       (in_cmd),
+      .out_push     (out_push),
+      .out_evt      (out_evt),
+      .out_room     (out_room),
+      .store        (store),
+      .ladder       (ladder),
+      .quiet        (quiet),
+      .forward_best (forward_best),
+      .forward_instr(forward_instr),
+      .forward_side (forward_side),
+      .forward_value(forward_value)
   );
 
   // ==========================================================================

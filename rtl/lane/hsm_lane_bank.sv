@@ -94,18 +94,56 @@ module hsm_lane_bank #(
   // Read merge
   // ==========================================================================
 
-  logic [ADDR_W-1:0] last_addr;
+  // The queue entries that hold the read address are found in the read
+  // cycle and registered, so the merge after the RAM output selects by flops
+  // and not by address compares and the count. In the cycle after a read the
+  // queue holds what it held in the read cycle plus the write of that cycle
+  // at position count, because nothing drains while the bank is read. That
+  // write is kept apart from the held entries, so its late address meets
+  // only one compare before the register.
+  logic [QUEUE_DEPTH-1:0] held_hit;
+  logic [QUEUE_DEPTH-1:0] held_hit_q;
+  logic                   write_hit;
+  logic                   write_hit_q;
+  logic [     ROOM_W-1:0] write_slot_q;
+  logic [QUEUE_DEPTH-1:0] hit_q;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      held_hit[i] = (ROOM_W'(i) < count) && (queue_addr[i] == read_addr);
+    end
+  end
+
+  assign write_hit = write && (write_addr == read_addr);
 
   always_ff @(posedge clk) begin
-    if (read) begin
-      last_addr <= read_addr;
+    if (!rst_n) begin
+      held_hit_q   <= '0;
+      write_hit_q  <= 1'b0;
+      write_slot_q <= '0;
+    end else if (read) begin
+      if (held_hit != held_hit_q) begin
+        held_hit_q <= held_hit;
+      end
+      if (write_hit != write_hit_q) begin
+        write_hit_q <= write_hit;
+      end
+      if (count != write_slot_q) begin
+        write_slot_q <= count;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      hit_q[i] = held_hit_q[i] || (write_hit_q && (write_slot_q == ROOM_W'(i)));
     end
   end
 
   always_comb begin
     read_data = ram_data;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if ((ROOM_W'(i) < count) && (queue_addr[i] == last_addr)) begin
+      if (hit_q[i]) begin
         for (int s = 0; s < SLICES; s++) begin
           if (queue_mask[i][s]) begin
             read_data[s*SLICE_W+:SLICE_W] = queue_data[i][s*SLICE_W+:SLICE_W];

@@ -17,6 +17,7 @@ bind hsm_lane hsm_lane_chk u_lane_chk (
     .emit(u_matcher.emit),
     .sweep_emit(u_matcher.sweep.emit),
     .cancel_emit(u_matcher.cancel.emit),
+    .uncross_emit(u_matcher.uncross.emit),
     .post_valid(u_matcher.post_valid),
     .post_emit(u_matcher.post.emit),
     .quiet(quiet),
@@ -27,28 +28,74 @@ bind hsm_lane hsm_lane_chk u_lane_chk (
       u_matcher.own_store.read,
       u_matcher.sweep_store.read,
       u_matcher.cancel_store.read,
-      u_matcher.cancel_store.quad_read
+      u_matcher.cancel_store.quad_read,
+      u_matcher.uncross_store.read
     }),
     .record_writes({
       u_matcher.own_store.write,
       u_matcher.sweep_store.write,
       u_matcher.cancel_store.write,
+      u_matcher.uncross_store.write,
       u_matcher.post_valid && u_matcher.post.rec_write
     }),
     .level_reads({
       u_matcher.own_ladder.read,
       u_matcher.sweep_ladder.read,
       u_matcher.cancel_ladder.read,
-      u_matcher.sweep_ladder.quad_read
+      u_matcher.sweep_ladder.quad_read,
+      u_matcher.uncross_ladder.read,
+      u_matcher.uncross_ladder.quad_read
     }),
     .row_write_meets(ladder.row_read && ladder.bit_write && (u_ladder.bit_row == u_ladder.read_row)),
     .row_write_own_level(ladder.bit_level == ladder.row_level),
+    .best_lookup(u_matcher.looking || u_matcher.u_cancel.rec_load ||
+                 u_matcher.u_uncross.result_valid),
+    .engine_best_write(u_matcher.own_ladder.best_write || u_matcher.sweep_ladder.best_write ||
+                       u_matcher.cancel_ladder.best_write || u_matcher.uncross_ladder.best_write),
+    .bit_write_owned((!u_matcher.sweep_ladder.bit_write || u_matcher.sweep_owns) &&
+                     (!u_matcher.cancel_ladder.bit_write || u_matcher.cancel_owns) &&
+                     (!u_matcher.uncross_ladder.bit_write || u_matcher.uncross_owns) &&
+                     (!u_matcher.own_ladder.bit_write ||
+                      !(u_matcher.sweep_owns || u_matcher.cancel_owns || u_matcher.uncross_owns))),
     .level_writes({
       u_matcher.own_ladder.write,
       u_matcher.sweep_ladder.write,
       u_matcher.cancel_ladder.write,
+      u_matcher.uncross_ladder.write,
       u_matcher.post_valid && u_matcher.post.level_write
     })
+);
+
+bind hsm_uncross hsm_uncross_chk u_uncross_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .start       (port.start),
+    .idle        (state == S_IDLE),
+    .ending      (state == S_DONE),
+    .search_start(search_start),
+    .search_busy (search_busy),
+    .result_valid(result_valid),
+    .gather_idle (gather_idle),
+    .gather_push (u_gather.sum_valid),
+    .gather_room (u_gather.fifo_ready),
+    .done        (port.done),
+    .fill        (port.emit && (port.evt.kind == EVT_FILL)),
+    .fill_qty    (fill_qty),
+    .left        (left),
+    .volume_high (volume[40:32]),
+    .row_found   (ladder.row_found),
+    .empty_step  (port.go && (state == S_EMPTY) && !left_done),
+    .level_read  (ladder.read),
+    .to_level    (state_n == S_LEVEL),
+    .bit_clear   (ladder.bit_write),
+    .to_empty    ((state_n == S_EMPTY) && ((state != S_EMPTY) || (side_sel_n != side_sel))),
+    .record_read (record_read),
+    .engine_read (engine_read),
+    .level_head  (port.head_read),
+    .record_slot (record_slot),
+    .engine_slot (engine_slot),
+    .slot_clear  (store.valid_clear),
+    .engine_clear(engine_clear)
 );
 
 bind hsm_lane_bank hsm_lane_bank_chk #(

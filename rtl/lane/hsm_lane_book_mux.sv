@@ -10,6 +10,8 @@ module hsm_lane_book_mux
 (
     input logic                 sweep_owns,
     input logic                 cancel_owns,
+    input logic                 uncross_owns,
+    input logic                 level_head_read,
     input logic                 post_valid,
     // The event fields of the request are used by the matcher
     /* verilator lint_off UNUSEDSIGNAL */
@@ -22,105 +24,136 @@ module hsm_lane_book_mux
           hsm_store_if.store    sweep_store,
           hsm_ladder_if.ladder  sweep_ladder,
           hsm_store_if.store    cancel_store,
-          hsm_ladder_if.ladder  cancel_ladder
+          hsm_ladder_if.ladder  cancel_ladder,
+          hsm_store_if.store    uncross_store,
+          hsm_ladder_if.ladder  uncross_ladder
 );
 
   // ==========================================================================
   // Results to every engine
   // ==========================================================================
 
-  assign own_store.read_record         = main_store.read_record;
-  assign own_store.read_valid          = main_store.read_valid;
-  assign own_store.write_room          = main_store.write_room;
-  assign own_store.alloc_valid         = main_store.alloc_valid;
-  assign own_store.alloc_none          = main_store.alloc_none;
-  assign own_store.alloc_entry         = main_store.alloc_entry;
-  assign own_store.transient_count     = main_store.transient_count;
-  assign own_store.scan_bits           = main_store.scan_bits;
-  assign own_store.quad_records        = main_store.quad_records;
-  assign sweep_store.read_record       = main_store.read_record;
-  assign sweep_store.read_valid        = main_store.read_valid;
-  assign sweep_store.write_room        = main_store.write_room;
-  assign sweep_store.alloc_valid       = main_store.alloc_valid;
-  assign sweep_store.alloc_none        = main_store.alloc_none;
-  assign sweep_store.alloc_entry       = main_store.alloc_entry;
-  assign sweep_store.transient_count   = main_store.transient_count;
-  assign sweep_store.scan_bits         = main_store.scan_bits;
-  assign sweep_store.quad_records      = main_store.quad_records;
-  assign cancel_store.read_record      = main_store.read_record;
-  assign cancel_store.read_valid       = main_store.read_valid;
-  assign cancel_store.write_room       = main_store.write_room;
-  assign cancel_store.alloc_valid      = main_store.alloc_valid;
-  assign cancel_store.alloc_none       = main_store.alloc_none;
-  assign cancel_store.alloc_entry      = main_store.alloc_entry;
-  assign cancel_store.transient_count  = main_store.transient_count;
-  assign cancel_store.scan_bits        = main_store.scan_bits;
-  assign cancel_store.quad_records     = main_store.quad_records;
+  assign own_store.read_record          = main_store.read_record;
+  assign own_store.read_valid           = main_store.read_valid;
+  assign own_store.write_room           = main_store.write_room;
+  assign own_store.alloc_valid          = main_store.alloc_valid;
+  assign own_store.alloc_none           = main_store.alloc_none;
+  assign own_store.alloc_entry          = main_store.alloc_entry;
+  assign own_store.transient_count      = main_store.transient_count;
+  assign own_store.scan_bits            = main_store.scan_bits;
+  assign own_store.quad_records         = main_store.quad_records;
+  assign sweep_store.read_record        = main_store.read_record;
+  assign sweep_store.read_valid         = main_store.read_valid;
+  assign sweep_store.write_room         = main_store.write_room;
+  assign sweep_store.alloc_valid        = main_store.alloc_valid;
+  assign sweep_store.alloc_none         = main_store.alloc_none;
+  assign sweep_store.alloc_entry        = main_store.alloc_entry;
+  assign sweep_store.transient_count    = main_store.transient_count;
+  assign sweep_store.scan_bits          = main_store.scan_bits;
+  assign sweep_store.quad_records       = main_store.quad_records;
+  assign cancel_store.read_record       = main_store.read_record;
+  assign cancel_store.read_valid        = main_store.read_valid;
+  assign cancel_store.write_room        = main_store.write_room;
+  assign cancel_store.alloc_valid       = main_store.alloc_valid;
+  assign cancel_store.alloc_none        = main_store.alloc_none;
+  assign cancel_store.alloc_entry       = main_store.alloc_entry;
+  assign cancel_store.transient_count   = main_store.transient_count;
+  assign cancel_store.scan_bits         = main_store.scan_bits;
+  assign cancel_store.quad_records      = main_store.quad_records;
+  assign uncross_store.read_record      = main_store.read_record;
+  assign uncross_store.read_valid       = main_store.read_valid;
+  assign uncross_store.write_room       = main_store.write_room;
+  assign uncross_store.alloc_valid      = main_store.alloc_valid;
+  assign uncross_store.alloc_none       = main_store.alloc_none;
+  assign uncross_store.alloc_entry      = main_store.alloc_entry;
+  assign uncross_store.transient_count  = main_store.transient_count;
+  assign uncross_store.scan_bits        = main_store.scan_bits;
+  assign uncross_store.quad_records     = main_store.quad_records;
 
-  assign own_ladder.read_entry         = main_ladder.read_entry;
-  assign own_ladder.write_room         = main_ladder.write_room;
-  assign own_ladder.quad_entries       = main_ladder.quad_entries;
-  assign own_ladder.row_occupied       = main_ladder.row_occupied;
-  assign own_ladder.row_found          = main_ladder.row_found;
-  assign own_ladder.row_found_level    = main_ladder.row_found_level;
-  assign own_ladder.row_bits           = main_ladder.row_bits;
-  assign own_ladder.best_buy           = main_ladder.best_buy;
-  assign own_ladder.best_sell          = main_ladder.best_sell;
-  assign own_ladder.table_entry        = main_ladder.table_entry;
-  assign sweep_ladder.read_entry       = main_ladder.read_entry;
-  assign sweep_ladder.write_room       = main_ladder.write_room;
-  assign sweep_ladder.quad_entries     = main_ladder.quad_entries;
-  assign sweep_ladder.row_occupied     = main_ladder.row_occupied;
-  assign sweep_ladder.row_found        = main_ladder.row_found;
-  assign sweep_ladder.row_found_level  = main_ladder.row_found_level;
-  assign sweep_ladder.row_bits         = main_ladder.row_bits;
-  assign sweep_ladder.best_buy         = main_ladder.best_buy;
-  assign sweep_ladder.best_sell        = main_ladder.best_sell;
-  assign sweep_ladder.table_entry      = main_ladder.table_entry;
-  assign cancel_ladder.read_entry      = main_ladder.read_entry;
-  assign cancel_ladder.write_room      = main_ladder.write_room;
-  assign cancel_ladder.quad_entries    = main_ladder.quad_entries;
-  assign cancel_ladder.row_occupied    = main_ladder.row_occupied;
-  assign cancel_ladder.row_found       = main_ladder.row_found;
-  assign cancel_ladder.row_found_level = main_ladder.row_found_level;
-  assign cancel_ladder.row_bits        = main_ladder.row_bits;
-  assign cancel_ladder.best_buy        = main_ladder.best_buy;
-  assign cancel_ladder.best_sell       = main_ladder.best_sell;
-  assign cancel_ladder.table_entry     = main_ladder.table_entry;
+  assign own_ladder.read_entry          = main_ladder.read_entry;
+  assign own_ladder.write_room          = main_ladder.write_room;
+  assign own_ladder.quad_entries        = main_ladder.quad_entries;
+  assign own_ladder.row_occupied        = main_ladder.row_occupied;
+  assign own_ladder.row_found           = main_ladder.row_found;
+  assign own_ladder.row_found_level     = main_ladder.row_found_level;
+  assign own_ladder.row_bits            = main_ladder.row_bits;
+  assign own_ladder.best_buy            = main_ladder.best_buy;
+  assign own_ladder.best_sell           = main_ladder.best_sell;
+  assign own_ladder.table_entry         = main_ladder.table_entry;
+  assign sweep_ladder.read_entry        = main_ladder.read_entry;
+  assign sweep_ladder.write_room        = main_ladder.write_room;
+  assign sweep_ladder.quad_entries      = main_ladder.quad_entries;
+  assign sweep_ladder.row_occupied      = main_ladder.row_occupied;
+  assign sweep_ladder.row_found         = main_ladder.row_found;
+  assign sweep_ladder.row_found_level   = main_ladder.row_found_level;
+  assign sweep_ladder.row_bits          = main_ladder.row_bits;
+  assign sweep_ladder.best_buy          = main_ladder.best_buy;
+  assign sweep_ladder.best_sell         = main_ladder.best_sell;
+  assign sweep_ladder.table_entry       = main_ladder.table_entry;
+  assign cancel_ladder.read_entry       = main_ladder.read_entry;
+  assign cancel_ladder.write_room       = main_ladder.write_room;
+  assign cancel_ladder.quad_entries     = main_ladder.quad_entries;
+  assign cancel_ladder.row_occupied     = main_ladder.row_occupied;
+  assign cancel_ladder.row_found        = main_ladder.row_found;
+  assign cancel_ladder.row_found_level  = main_ladder.row_found_level;
+  assign cancel_ladder.row_bits         = main_ladder.row_bits;
+  assign cancel_ladder.best_buy         = main_ladder.best_buy;
+  assign cancel_ladder.best_sell        = main_ladder.best_sell;
+  assign cancel_ladder.table_entry      = main_ladder.table_entry;
+  assign uncross_ladder.read_entry      = main_ladder.read_entry;
+  assign uncross_ladder.write_room      = main_ladder.write_room;
+  assign uncross_ladder.quad_entries    = main_ladder.quad_entries;
+  assign uncross_ladder.row_occupied    = main_ladder.row_occupied;
+  assign uncross_ladder.row_found       = main_ladder.row_found;
+  assign uncross_ladder.row_found_level = main_ladder.row_found_level;
+  assign uncross_ladder.row_bits        = main_ladder.row_bits;
+  assign uncross_ladder.best_buy        = main_ladder.best_buy;
+  assign uncross_ladder.best_sell       = main_ladder.best_sell;
+  assign uncross_ladder.table_entry     = main_ladder.table_entry;
 
   // ==========================================================================
   // Store requests
   // ==========================================================================
 
   // An engine that does not own the book drives no request, so each request
-  // is the OR of the three. Read addresses follow the owner flags, which are
+  // is the OR of the four. Read addresses follow the owner flags, which are
   // flops, so the late request decisions gate only enables. Write fields
-  // follow their requests.
+  // follow their requests. A head read right behind a level read takes its
+  // slot from the level data here, after every other mux.
   always_comb begin
-    main_store.read = own_store.read || sweep_store.read || cancel_store.read;
-    main_store.read_slot = sweep_owns ? sweep_store.read_slot :
-        cancel_owns ? cancel_store.read_slot : own_store.read_slot;
+    main_store.read = own_store.read || sweep_store.read || cancel_store.read || uncross_store.read;
+    main_store.read_slot = level_head_read ? main_ladder.read_entry.head :
+        sweep_owns ? sweep_store.read_slot :
+        cancel_owns ? cancel_store.read_slot :
+        uncross_owns ? uncross_store.read_slot : own_store.read_slot;
 
-    main_store.write = own_store.write || sweep_store.write || cancel_store.write;
+    main_store.write = own_store.write || sweep_store.write || cancel_store.write ||
+        uncross_store.write;
     main_store.write_slot = own_store.write ? own_store.write_slot :
-        sweep_store.write ? sweep_store.write_slot : cancel_store.write_slot;
+        sweep_store.write ? sweep_store.write_slot :
+        uncross_store.write ? uncross_store.write_slot : cancel_store.write_slot;
     main_store.write_mask = own_store.write ? own_store.write_mask :
-        sweep_store.write ? sweep_store.write_mask : cancel_store.write_mask;
+        sweep_store.write ? sweep_store.write_mask :
+        uncross_store.write ? uncross_store.write_mask : cancel_store.write_mask;
     main_store.write_record = own_store.write ? own_store.write_record :
-        sweep_store.write ? sweep_store.write_record : cancel_store.write_record;
+        sweep_store.write ? sweep_store.write_record :
+        uncross_store.write ? uncross_store.write_record : cancel_store.write_record;
 
     main_store.flag_read = cancel_store.flag_read;
     main_store.flag_slot = cancel_store.flag_slot;
     main_store.valid_set = own_store.valid_set;
     main_store.valid_set_slot = own_store.valid_set_slot;
     main_store.valid_clear = own_store.valid_clear || sweep_store.valid_clear ||
-        cancel_store.valid_clear;
+        cancel_store.valid_clear || uncross_store.valid_clear;
     main_store.valid_clear_slot = own_store.valid_clear ? own_store.valid_clear_slot :
-        sweep_store.valid_clear ? sweep_store.valid_clear_slot : cancel_store.valid_clear_slot;
+        sweep_store.valid_clear ? sweep_store.valid_clear_slot :
+        uncross_store.valid_clear ? uncross_store.valid_clear_slot : cancel_store.valid_clear_slot;
 
-    main_store.free_push = own_store.free_push || sweep_store.free_push || cancel_store.free_push;
+    main_store.free_push = own_store.free_push || sweep_store.free_push ||
+        cancel_store.free_push || uncross_store.free_push;
     main_store.free_entry = own_store.free_push ? own_store.free_entry :
-        sweep_store.free_push ? sweep_store.free_entry : cancel_store.free_entry;
+        sweep_store.free_push ? sweep_store.free_entry :
+        uncross_store.free_push ? uncross_store.free_entry : cancel_store.free_entry;
 
     main_store.alloc_take = own_store.alloc_take;
     main_store.transient_take = own_store.transient_take;
@@ -142,60 +175,95 @@ module hsm_lane_book_mux
   // Ladder requests
   // ==========================================================================
 
+  logic own_owns;
+
+  assign own_owns = !(sweep_owns || cancel_owns || uncross_owns);
+
   always_comb begin
-    main_ladder.read = own_ladder.read || sweep_ladder.read || cancel_ladder.read;
+    main_ladder.read = own_ladder.read || sweep_ladder.read || cancel_ladder.read ||
+        uncross_ladder.read;
     main_ladder.read_instr = sweep_owns ? sweep_ladder.read_instr :
-        cancel_owns ? cancel_ladder.read_instr : own_ladder.read_instr;
+        cancel_owns ? cancel_ladder.read_instr :
+        uncross_owns ? uncross_ladder.read_instr : own_ladder.read_instr;
     main_ladder.read_side = sweep_owns ? sweep_ladder.read_side :
-        cancel_owns ? cancel_ladder.read_side : own_ladder.read_side;
+        cancel_owns ? cancel_ladder.read_side :
+        uncross_owns ? uncross_ladder.read_side : own_ladder.read_side;
     main_ladder.read_level = sweep_owns ? sweep_ladder.read_level :
-        cancel_owns ? cancel_ladder.read_level : own_ladder.read_level;
+        cancel_owns ? cancel_ladder.read_level :
+        uncross_owns ? uncross_ladder.read_level : own_ladder.read_level;
 
-    main_ladder.write = own_ladder.write || sweep_ladder.write || cancel_ladder.write;
+    main_ladder.write = own_ladder.write || sweep_ladder.write || cancel_ladder.write ||
+        uncross_ladder.write;
     main_ladder.write_instr = own_ladder.write ? own_ladder.write_instr :
-        sweep_ladder.write ? sweep_ladder.write_instr : cancel_ladder.write_instr;
+        sweep_ladder.write ? sweep_ladder.write_instr :
+        uncross_ladder.write ? uncross_ladder.write_instr : cancel_ladder.write_instr;
     main_ladder.write_side = own_ladder.write ? own_ladder.write_side :
-        sweep_ladder.write ? sweep_ladder.write_side : cancel_ladder.write_side;
+        sweep_ladder.write ? sweep_ladder.write_side :
+        uncross_ladder.write ? uncross_ladder.write_side : cancel_ladder.write_side;
     main_ladder.write_level = own_ladder.write ? own_ladder.write_level :
-        sweep_ladder.write ? sweep_ladder.write_level : cancel_ladder.write_level;
+        sweep_ladder.write ? sweep_ladder.write_level :
+        uncross_ladder.write ? uncross_ladder.write_level : cancel_ladder.write_level;
     main_ladder.write_entry = own_ladder.write ? own_ladder.write_entry :
-        sweep_ladder.write ? sweep_ladder.write_entry : cancel_ladder.write_entry;
+        sweep_ladder.write ? sweep_ladder.write_entry :
+        uncross_ladder.write ? uncross_ladder.write_entry : cancel_ladder.write_entry;
 
-    main_ladder.quad_read = sweep_ladder.quad_read;
-    main_ladder.quad_mask = sweep_ladder.quad_mask;
-    main_ladder.quad_instr = sweep_ladder.quad_instr;
-    main_ladder.quad_side = sweep_ladder.quad_side;
-    main_ladder.quad_level = sweep_ladder.quad_level;
+    main_ladder.quad_read = sweep_ladder.quad_read || uncross_ladder.quad_read;
+    main_ladder.quad_mask = uncross_owns ? uncross_ladder.quad_mask : sweep_ladder.quad_mask;
+    main_ladder.quad_instr = uncross_owns ? uncross_ladder.quad_instr : sweep_ladder.quad_instr;
+    main_ladder.quad_side = uncross_owns ? uncross_ladder.quad_side : sweep_ladder.quad_side;
+    main_ladder.quad_level = uncross_owns ? uncross_ladder.quad_level : sweep_ladder.quad_level;
 
-    main_ladder.row_read = own_ladder.row_read || sweep_ladder.row_read || cancel_ladder.row_read;
-    main_ladder.row_instr = sweep_owns ? sweep_ladder.row_instr :
-        cancel_owns ? cancel_ladder.row_instr : own_ladder.row_instr;
-    main_ladder.row_side = sweep_owns ? sweep_ladder.row_side :
-        cancel_owns ? cancel_ladder.row_side : own_ladder.row_side;
-    main_ladder.row_level = sweep_owns ? sweep_ladder.row_level :
-        cancel_owns ? cancel_ladder.row_level : own_ladder.row_level;
+    main_ladder.row_read = own_ladder.row_read || sweep_ladder.row_read ||
+        cancel_ladder.row_read || uncross_ladder.row_read;
+
+    // The row address is an AND-OR of the owner flags, because it selects
+    // the bitmap row in the cycle of the read
+    main_ladder.row_instr = (sweep_owns ? sweep_ladder.row_instr : '0) |
+        (cancel_owns ? cancel_ladder.row_instr : '0) |
+        (uncross_owns ? uncross_ladder.row_instr : '0) |
+        (own_owns ? own_ladder.row_instr : '0);
+    main_ladder.row_side = (sweep_owns && sweep_ladder.row_side) ||
+        (cancel_owns && cancel_ladder.row_side) ||
+        (uncross_owns && uncross_ladder.row_side) || (own_owns && own_ladder.row_side);
+    main_ladder.row_level = (sweep_owns ? sweep_ladder.row_level : '0) |
+        (cancel_owns ? cancel_ladder.row_level : '0) |
+        (uncross_owns ? uncross_ladder.row_level : '0) |
+        (own_owns ? own_ladder.row_level : '0);
 
     main_ladder.bit_write = own_ladder.bit_write || sweep_ladder.bit_write ||
-        cancel_ladder.bit_write;
-    main_ladder.bit_value = own_ladder.bit_write ? own_ladder.bit_value :
-        sweep_ladder.bit_write ? sweep_ladder.bit_value : cancel_ladder.bit_value;
-    main_ladder.bit_instr = own_ladder.bit_write ? own_ladder.bit_instr :
-        sweep_ladder.bit_write ? sweep_ladder.bit_instr : cancel_ladder.bit_instr;
-    main_ladder.bit_side = own_ladder.bit_write ? own_ladder.bit_side :
-        sweep_ladder.bit_write ? sweep_ladder.bit_side : cancel_ladder.bit_side;
-    main_ladder.bit_level = own_ladder.bit_write ? own_ladder.bit_level :
-        sweep_ladder.bit_write ? sweep_ladder.bit_level : cancel_ladder.bit_level;
+        cancel_ladder.bit_write || uncross_ladder.bit_write;
+    // Bit write fields follow the owner flags, because the occupancy bit of a
+    // row read compares them in the same cycle. Only the owner writes bits.
+    main_ladder.bit_value = sweep_owns ? sweep_ladder.bit_value :
+        cancel_owns ? cancel_ladder.bit_value :
+        uncross_owns ? uncross_ladder.bit_value : own_ladder.bit_value;
+    main_ladder.bit_instr = sweep_owns ? sweep_ladder.bit_instr :
+        cancel_owns ? cancel_ladder.bit_instr :
+        uncross_owns ? uncross_ladder.bit_instr : own_ladder.bit_instr;
+    main_ladder.bit_side = sweep_owns ? sweep_ladder.bit_side :
+        cancel_owns ? cancel_ladder.bit_side :
+        uncross_owns ? uncross_ladder.bit_side : own_ladder.bit_side;
+    main_ladder.bit_level = sweep_owns ? sweep_ladder.bit_level :
+        cancel_owns ? cancel_ladder.bit_level :
+        uncross_owns ? uncross_ladder.bit_level : own_ladder.bit_level;
 
     main_ladder.best_write = own_ladder.best_write || sweep_ladder.best_write ||
-        cancel_ladder.best_write;
+        cancel_ladder.best_write || uncross_ladder.best_write;
     main_ladder.best_write_instr = own_ladder.best_write ? own_ladder.best_write_instr :
-        sweep_ladder.best_write ? sweep_ladder.best_write_instr : cancel_ladder.best_write_instr;
+        sweep_ladder.best_write ? sweep_ladder.best_write_instr :
+        uncross_ladder.best_write ? uncross_ladder.best_write_instr :
+        cancel_ladder.best_write_instr;
     main_ladder.best_write_side = own_ladder.best_write ? own_ladder.best_write_side :
-        sweep_ladder.best_write ? sweep_ladder.best_write_side : cancel_ladder.best_write_side;
+        sweep_ladder.best_write ? sweep_ladder.best_write_side :
+        uncross_ladder.best_write ? uncross_ladder.best_write_side :
+        cancel_ladder.best_write_side;
     main_ladder.best_write_value = own_ladder.best_write ? own_ladder.best_write_value :
-        sweep_ladder.best_write ? sweep_ladder.best_write_value : cancel_ladder.best_write_value;
+        sweep_ladder.best_write ? sweep_ladder.best_write_value :
+        uncross_ladder.best_write ? uncross_ladder.best_write_value :
+        cancel_ladder.best_write_value;
 
-    main_ladder.best_instr = cancel_owns ? cancel_ladder.best_instr : own_ladder.best_instr;
+    main_ladder.best_instr = cancel_owns ? cancel_ladder.best_instr :
+        uncross_owns ? uncross_ladder.best_instr : own_ladder.best_instr;
     main_ladder.table_read = cancel_ladder.table_read;
     main_ladder.table_instr = cancel_ladder.table_instr;
 

@@ -19,18 +19,22 @@ module hsm_lane_chk
     input logic emit,
     input logic sweep_emit,
     input logic cancel_emit,
+    input logic uncross_emit,
     input logic post_valid,
     input logic post_emit,
     input logic quiet,
     input logic cancel_start,
     input logic cancel_idle,
     input logic cancel_done,
-    input logic [3:0] record_reads,
-    input logic [3:0] record_writes,
-    input logic [3:0] level_reads,
-    input logic [3:0] level_writes,
+    input logic [4:0] record_reads,
+    input logic [4:0] record_writes,
+    input logic [5:0] level_reads,
+    input logic [4:0] level_writes,
     input logic row_write_meets,
-    input logic row_write_own_level
+    input logic row_write_own_level,
+    input logic best_lookup,
+    input logic engine_best_write,
+    input logic bit_write_owned
 );
 
   a_command_held :
@@ -54,7 +58,7 @@ module hsm_lane_chk
 
   a_one_event :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {emit, sweep_emit, cancel_emit, post_valid && post_emit}
+      {emit, sweep_emit, cancel_emit, uncross_emit, post_valid && post_emit}
   ))
   else $error("two lane engines emit in one cycle");
 
@@ -88,6 +92,16 @@ module hsm_lane_chk
   a_row_write :
   assert property (@(posedge clk) disable iff (!rst_n) row_write_meets |-> row_write_own_level)
   else $error("bitmap row read beside a write of another level of that row");
+
+  // The best-price lookup forwards only the trailing stage's write, and the
+  // bit write fields follow the owner flags
+  a_best_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) best_lookup |-> !engine_best_write)
+  else $error("engine best-price write beside a lookup");
+
+  a_bit_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) bit_write_owned)
+  else $error("bitmap write by an engine that does not own the book");
 
   a_cancel_start :
   assert property (@(posedge clk) disable iff (!rst_n) cancel_start |-> cancel_idle || cancel_done)

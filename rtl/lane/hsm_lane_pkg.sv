@@ -114,6 +114,9 @@ package hsm_lane_pkg;
     logic [LEVEL_W-1:0] level;
   } best_t;
 
+  // Level quads of the uncross, one level of each bank
+  localparam int QUAD_INDEX_W = LEVEL_W - 2;
+
   // Valid flags are read 128 to a row
   localparam int SCAN_ROW_W = 128;
   localparam int SCAN_BITS_W = 7;
@@ -170,6 +173,22 @@ package hsm_lane_pkg;
 
   function automatic logic [QTY_W-1:0] min_qty(logic [QTY_W-1:0] a, logic [QTY_W-1:0] b);
     return (a < b) ? a : b;
+  endfunction
+
+  // A level total plus or minus a quantity. The upper half is picked by
+  // the carry of the lower one, so the add is no longer than 17 bits.
+  function automatic logic [TOTAL_W-1:0] total_plus(logic [TOTAL_W-1:0] total,
+                                                    logic [QTY_W-1:0] qty);
+    logic [QTY_W:0] low;
+    low = {1'b0, total[QTY_W-1:0]} + {1'b0, qty};
+    return {low[QTY_W] ? total[TOTAL_W-1:QTY_W] + 1'b1 : total[TOTAL_W-1:QTY_W], low[QTY_W-1:0]};
+  endfunction
+
+  function automatic logic [TOTAL_W-1:0] total_minus(logic [TOTAL_W-1:0] total,
+                                                     logic [QTY_W-1:0] qty);
+    logic [QTY_W:0] low;
+    low = {1'b0, total[QTY_W-1:0]} - {1'b0, qty};
+    return {low[QTY_W] ? total[TOTAL_W-1:QTY_W] - 1'b1 : total[TOTAL_W-1:QTY_W], low[QTY_W-1:0]};
   endfunction
 
   function automatic event_t level_event(logic side, logic [INSTR_W-1:0] instr,

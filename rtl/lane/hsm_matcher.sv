@@ -9,17 +9,21 @@ module hsm_matcher
     parameter int LANE       = 0,
     parameter int LANE_SLOTS = 4096
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 in_valid,
-    output logic                 in_ready,
-    input  lane_cmd_t            in_cmd,
-    output logic                 out_push,
-    output event_t               out_evt,
-    input  logic                 out_room,
-           hsm_store_if.matcher  store,
-           hsm_ladder_if.matcher ladder,
-    output logic                 quiet
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     in_valid,
+    output logic                                     in_ready,
+    input  lane_cmd_t                                in_cmd,
+    output logic                                     out_push,
+    output event_t                                   out_evt,
+    input  logic                                     out_room,
+           hsm_store_if.matcher                      store,
+           hsm_ladder_if.matcher                     ladder,
+    output logic                                     quiet,
+    output logic                                     forward_best,
+    output logic                 [LOCAL_INSTR_W-1:0] forward_instr,
+    output logic                                     forward_side,
+    output best_t                                    forward_value
 );
 
   // ==========================================================================
@@ -35,6 +39,7 @@ module hsm_matcher
     S_SWEEP,
     S_REMAINDER,
     S_CANCEL,
+    S_UNCROSS,
     S_END_ONLY
   } state_e;
 
@@ -72,6 +77,11 @@ module hsm_matcher
   best_t best_own, best_own_n;
   best_t best_opp, best_opp_n;
 
+  // Load enables of the aggressor registers
+  logic agg_load;
+  logic slot_load;
+  logic remaining_load;
+
   // Trailing stage, run in the first cycle of the next command
   logic post_valid;
   trail_t post, post_n;
@@ -108,9 +118,12 @@ module hsm_matcher
 
   hsm_sweep_if sweep ();
   hsm_cancel_if cancel ();
+  hsm_uncross_if uncross ();
 
-  assign new_valid = emit || sweep.emit || cancel.emit || (post_valid && post_out.emit);
-  assign new_evt = emit ? emit_evt : sweep.emit ? sweep.evt : cancel.emit ? cancel.evt : post_out.evt;
+  assign new_valid = emit || sweep.emit || cancel.emit || uncross.emit ||
+      (post_valid && post_out.emit);
+  assign new_evt = emit ? emit_evt : sweep.emit ? sweep.evt : cancel.emit ? cancel.evt :
+      uncross.emit ? uncross.evt : post_out.evt;
   assign end_now = finish || cancel.finish || (post_valid && post.end_cmd);
   assign end_now_last = (post_valid && post.end_cmd) ? post.last : cmd.last;
 
@@ -169,8 +182,21 @@ module hsm_matcher
 
   assign go = out_room && store.write_room && ladder.write_room;
   assign lv = ladder.read_entry;
-  assign rest_visible = (agg_display != '0) ? min_qty(agg_display, remaining) : remaining;
-  assign rest_hidden = remaining - rest_visible;
+  logic [PRICE_W-1:0] rest_price;
+  logic rest_load;
+
+  // The resting part and price are formed in the decision cycle, which
+  // every rest passes through, and held for the rest cycles
+  assign rest_load = go && (state inside {S_ADD_DECIDE, S_REMAINDER});
+
+  always_ff @(posedge clk) begin
+    if (rest_load) begin
+      rest_visible <= (agg_display != '0) ? min_qty(agg_display, remaining) : remaining;
+      rest_hidden  <= ((agg_display != '0) && (agg_display < remaining)) ?
+          remaining - agg_display : '0;
+      rest_price <= base + PRICE_W'(agg_level);
+    end
+  end
 
   function automatic logic better_or_equal(logic side, logic [LEVEL_W-1:0] a,
                                            logic [LEVEL_W-1:0] b);
@@ -201,10 +227,14 @@ module hsm_matcher
   hsm_ladder_if sweep_ladder ();
   hsm_store_if cancel_store ();
   hsm_ladder_if cancel_ladder ();
+  hsm_store_if uncross_store ();
+  hsm_ladder_if uncross_ladder ();
 
   logic sweep_start;
+  logic looking;
   logic sweep_owns;
   logic cancel_owns;
+  logic uncross_owns;
 
   assign sweep.arm         = state == S_ADD_DECIDE;
   assign sweep.start       = sweep_start;
@@ -226,22 +256,29 @@ module hsm_matcher
   assign cancel.go         = go;
   assign cancel.post_valid = post_valid;
 
+  assign uncross.cmd       = cmd;
+  assign uncross.go        = go;
+
   hsm_store_if own_store ();
   hsm_ladder_if own_ladder ();
 
   hsm_lane_book_mux u_book_mux (
-      .sweep_owns   (sweep_owns),
-      .cancel_owns  (cancel_owns),
-      .post_valid   (post_valid),
-      .post         (post_out),
-      .main_store   (store),
-      .main_ladder  (ladder),
-      .own_store    (own_store),
-      .own_ladder   (own_ladder),
-      .sweep_store  (sweep_store),
-      .sweep_ladder (sweep_ladder),
-      .cancel_store (cancel_store),
-      .cancel_ladder(cancel_ladder)
+      .sweep_owns     (sweep_owns),
+      .cancel_owns    (cancel_owns),
+      .uncross_owns   (uncross_owns),
+      .level_head_read(sweep.head_read || uncross.head_read),
+      .post_valid     (post_valid),
+      .post           (post_out),
+      .main_store     (store),
+      .main_ladder    (ladder),
+      .own_store      (own_store),
+      .own_ladder     (own_ladder),
+      .sweep_store    (sweep_store),
+      .sweep_ladder   (sweep_ladder),
+      .cancel_store   (cancel_store),
+      .cancel_ladder  (cancel_ladder),
+      .uncross_store  (uncross_store),
+      .uncross_ladder (uncross_ladder)
   );
 
   hsm_sweep #(
@@ -264,6 +301,16 @@ module hsm_matcher
       .port  (cancel),
       .store (cancel_store),
       .ladder(cancel_ladder)
+  );
+
+  hsm_uncross #(
+      .LANE(LANE)
+  ) u_uncross (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .port  (uncross),
+      .store (uncross_store),
+      .ladder(uncross_ladder)
   );
 
   // ==========================================================================
@@ -295,6 +342,9 @@ module hsm_matcher
     best_own_n = best_own;
     best_opp_n = best_opp;
     crosses_n = crosses;
+    agg_load = 1'b0;
+    slot_load = 1'b0;
+    remaining_load = 1'b0;
     post_load = 1'b0;
     post_n = '0;
 
@@ -305,6 +355,7 @@ module hsm_matcher
     sweep_start = 1'b0;
     cancel.start_order = 1'b0;
     cancel.start_mass = 1'b0;
+    uncross.start = 1'b0;
 
     own_store.read = 1'b0;
     own_store.read_slot = agg_slot;
@@ -343,15 +394,15 @@ module hsm_matcher
     own_ladder.quad_side = agg_side;
     own_ladder.quad_level = '{default: '0};
     own_ladder.row_read = 1'b0;
-    own_ladder.row_instr = agg_instr;
-    own_ladder.row_side = agg_side;
-    own_ladder.row_level = agg_level;
+    own_ladder.row_instr = looking ? cmd.local_instr : agg_instr;
+    own_ladder.row_side = looking ? cmd.side : agg_side;
+    own_ladder.row_level = looking ? cmd.level : agg_level;
     own_ladder.bit_write = 1'b0;
     own_ladder.bit_value = 1'b1;
     own_ladder.bit_instr = agg_instr;
     own_ladder.bit_side = agg_side;
     own_ladder.bit_level = agg_level;
-    own_ladder.best_instr = agg_instr;
+    own_ladder.best_instr = looking ? cmd.local_instr : agg_instr;
     own_ladder.best_write = 1'b0;
     own_ladder.best_write_instr = agg_instr;
     own_ladder.best_write_side = agg_side;
@@ -367,10 +418,6 @@ module hsm_matcher
 
       S_ADD_LOOK: begin
         own_ladder.row_read = 1'b1;
-        own_ladder.row_instr = cmd.local_instr;
-        own_ladder.row_side = cmd.side;
-        own_ladder.row_level = cmd.level;
-        own_ladder.best_instr = cmd.local_instr;
         best_own_n = (cmd.side == SIDE_BUY) ? own_ladder.best_buy : own_ladder.best_sell;
         best_opp_n = (cmd.side == SIDE_BUY) ? own_ladder.best_sell : own_ladder.best_buy;
         crosses_n = cmd.match && best_opp_n.valid && reaches(cmd.side, cmd.level, best_opp_n.level);
@@ -390,6 +437,8 @@ module hsm_matcher
         remaining_n = cmd.quantity;
         replace_mode_n = 1'b0;
         stop_n = 1'b0;
+        agg_load = 1'b1;
+        remaining_load = 1'b1;
         state_n = S_ADD_DECIDE;
       end
 
@@ -414,6 +463,7 @@ module hsm_matcher
             emit_evt = reject_event(cmd, RSN_NO_FREE_SLOT);
             finish   = 1'b1;
           end else if (replace_mode || (agg_tif != TIF_REST) || own_store.alloc_valid) begin
+            slot_load = !replace_mode;
             if (!replace_mode && (agg_tif == TIF_REST)) begin
               own_store.alloc_take = 1'b1;
               has_slot_n = 1'b1;
@@ -467,8 +517,7 @@ module hsm_matcher
               own_ladder.best_write = 1'b1;
             end
             emit = 1'b1;
-            emit_evt = level_event(agg_side, instrument, base + PRICE_W'(agg_level),
-                                   TOTAL_W'(rest_visible));
+            emit_evt = level_event(agg_side, instrument, rest_price, TOTAL_W'(rest_visible));
             finish = 1'b1;
           end
         end
@@ -507,8 +556,9 @@ module hsm_matcher
       // Sweep engine owns the book ports until it is done
       S_SWEEP: begin
         if (sweep.done) begin
-          remaining_n = sweep.remaining;
-          stop_n      = sweep.stopped;
+          remaining_n    = sweep.remaining;
+          stop_n         = sweep.stopped;
+          remaining_load = 1'b1;
           if (sweep.refused || sweep.stopped || (sweep.remaining != '0)) begin
             state_n = S_REMAINDER;
           end else begin
@@ -593,9 +643,19 @@ module hsm_matcher
           best_opp_n = cancel.move_best_opp;
           crosses_n = cmd.match && cancel.move_best_opp.valid &&
               reaches(cancel.move_side, cmd.level, cancel.move_best_opp.level);
+          agg_load = 1'b1;
+          slot_load = 1'b1;
+          remaining_load = 1'b1;
           state_n = S_ADD_DECIDE;
         end else if (cancel.done) begin
           state_n = S_IDLE;
+        end
+      end
+
+      // Uncross engine owns the book ports until it is done
+      S_UNCROSS: begin
+        if (uncross.done) begin
+          finish = 1'b1;
         end
       end
 
@@ -625,6 +685,10 @@ module hsm_matcher
           cancel.start_mass = 1'b1;
           state_n           = S_CANCEL;
         end
+        CMD_UNCROSS: begin
+          uncross.start = 1'b1;
+          state_n       = S_UNCROSS;
+        end
         default: state_n = S_END_ONLY;
       endcase
     end
@@ -634,18 +698,35 @@ module hsm_matcher
   // Registers
   // ==========================================================================
 
-  // The owner flags are flops of their own, away from the state decode
+  // The owner flags and the add lookup flag are flops of their own, away
+  // from the state decode, because they select the book addresses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state       <= S_IDLE;
-      post_valid  <= 1'b0;
-      sweep_owns  <= 1'b0;
-      cancel_owns <= 1'b0;
+      state        <= S_IDLE;
+      looking      <= 1'b0;
+      post_valid   <= 1'b0;
+      sweep_owns   <= 1'b0;
+      cancel_owns  <= 1'b0;
+      uncross_owns <= 1'b0;
     end else begin
-      state       <= state_n;
-      post_valid  <= post_load;
-      sweep_owns  <= state_n == S_SWEEP;
-      cancel_owns <= state_n == S_CANCEL;
+      if (state != state_n) begin
+        state <= state_n;
+      end
+      if (looking != (state_n == S_ADD_LOOK)) begin
+        looking <= state_n == S_ADD_LOOK;
+      end
+      if (post_valid != post_load) begin
+        post_valid <= post_load;
+      end
+      if (sweep_owns != (state_n == S_SWEEP)) begin
+        sweep_owns <= state_n == S_SWEEP;
+      end
+      if (cancel_owns != (state_n == S_CANCEL)) begin
+        cancel_owns <= state_n == S_CANCEL;
+      end
+      if (uncross_owns != (state_n == S_UNCROSS)) begin
+        uncross_owns <= state_n == S_UNCROSS;
+      end
     end
   end
 
@@ -661,10 +742,9 @@ module hsm_matcher
     end
   end
 
-  // Aggressor state changes only while a command runs
+  // Aggressor registers
   always_ff @(posedge clk) begin
-    if (state != S_IDLE) begin
-      agg_id        <= agg_id_n;
+    if (agg_load) begin
       agg_session   <= agg_session_n;
       agg_firm      <= agg_firm_n;
       agg_side      <= agg_side_n;
@@ -678,20 +758,38 @@ module hsm_matcher
       agg_instr     <= agg_instr_n;
       instrument    <= instrument_n;
       base          <= base_n;
-      has_slot      <= has_slot_n;
-      agg_slot      <= agg_slot_n;
-      agg_gen       <= agg_gen_n;
-      remaining     <= remaining_n;
       replace_mode  <= replace_mode_n;
-      stop          <= stop_n;
       best_own      <= best_own_n;
       best_opp      <= best_opp_n;
       crosses       <= crosses_n;
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (slot_load) begin
+      agg_id   <= agg_id_n;
+      has_slot <= has_slot_n;
+      agg_slot <= agg_slot_n;
+      agg_gen  <= agg_gen_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (remaining_load) begin
+      remaining <= remaining_n;
+      stop      <= stop_n;
+    end
+  end
+
+  // Best-price write of the trailing stage for the lookup forward
+  assign forward_best = post_valid && post.best_write;
+  assign forward_instr = post.best_instr;
+  assign forward_side = post.best_side;
+  assign forward_value = post.best;
+
   // States that leave the write ports and the event path to the trailing stage
   assign quiet = (state inside {S_IDLE, S_ADD_LOOK, S_END_ONLY}) ||
-      ((state == S_ADD_DECIDE) && replace_mode) || ((state == S_CANCEL) && cancel.quiet);
+      ((state == S_ADD_DECIDE) && replace_mode) || ((state == S_CANCEL) && cancel.quiet) ||
+      ((state == S_UNCROSS) && uncross.quiet);
 
 endmodule

@@ -17,7 +17,14 @@ module hsm_price_ladder
     input logic                [LOCAL_INSTR_W-1:0] cfg_local,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                [      INSTR_W-1:0] cfg_instrument,
-    input logic                [      PRICE_W-1:0] cfg_base
+    input logic                [      PRICE_W-1:0] cfg_base,
+    // Best-price write of the trailing stage, forwarded to the lookup
+    input logic                                    forward_best,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                [LOCAL_INSTR_W-1:0] forward_instr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                    forward_side,
+    input best_t                                   forward_value
 );
 
   localparam int BANKS = 4;
@@ -90,31 +97,72 @@ module hsm_price_ladder
   logic [ROW_INDEX_W-1:0] read_row;
   logic [NUM_LEVELS-1:0] read_row_word;
   logic [NUM_LEVELS-1:0] row_q;
-  logic occupied_q;
   logic row_side_q;
+
+  // The occupancy bit is picked in two steps: the group of 16 levels in the
+  // read cycle and the bit within it from flops in the next. The row
+  // address arrives late, and the result has time to spare.
+  localparam int GROUP_W = 16;
+  localparam int GROUP_INDEX_W = $clog2(GROUP_W);
+
+  logic [GROUP_W-1:0] occupied_group;
+  logic [GROUP_W-1:0] occupied_group_q;
+  logic [GROUP_INDEX_W-1:0] occupied_bit_q;
 
   assign bit_row  = {port.bit_instr[INSTR_BITS-1:0], port.bit_side};
   assign read_row = {port.row_instr[INSTR_BITS-1:0], port.row_side};
+
+  // Bit writes are posted for one cycle, so the late write request reaches
+  // only the pending register and not the enables of every row
+  logic                   pend_valid;
+  logic [ROW_INDEX_W-1:0] pend_row;
+  logic [    LEVEL_W-1:0] pend_level;
+  logic                   pend_value;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid <= 1'b0;
+    end else if (pend_valid != port.bit_write) begin
+      pend_valid <= port.bit_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (port.bit_write) begin
+      pend_row   <= bit_row;
+      pend_level <= port.bit_level;
+      pend_value <= port.bit_value;
+    end
+  end
 
   // One register a row, so the bitmaps stay flops with row enables
   for (genvar r = 0; r < ROWS; r++) begin : g_bitmap
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         bitmap[r] <= '0;
-      end else if (port.bit_write && (bit_row == ROW_INDEX_W'(r))) begin
-        bitmap[r][port.bit_level] <= port.bit_value;
+      end else if (pend_valid && (pend_row == ROW_INDEX_W'(r))) begin
+        bitmap[r][pend_level] <= pend_value;
       end
     end
   end
 
-  // A bit written in the same cycle is forwarded into the occupancy bit. The
-  // row and the search see the row before the write, which matters only
-  // when a cancel empties the level it searches from, and that level is
-  // left out of the search.
+  // The row read sees the pending write. A bit written in the same cycle
+  // reaches only the occupancy bit. The row and the search see the row
+  // before that write, which matters only when a cancel empties the level
+  // it searches from, and that level is left out of the search.
   always_comb begin
     read_row_word = bitmap[read_row];
-    if (port.bit_write && (bit_row == read_row)) begin
-      read_row_word[port.bit_level] = port.bit_value;
+    if (pend_valid && (pend_row == read_row)) begin
+      read_row_word[pend_level] = pend_value;
+    end
+  end
+
+  // A bit written in the same cycle reaches only the occupancy group
+  always_comb begin
+    occupied_group = read_row_word[GROUP_W*port.row_level[LEVEL_W-1:GROUP_INDEX_W]+:GROUP_W];
+    if (port.bit_write && (bit_row == read_row) &&
+        (port.bit_level[LEVEL_W-1:GROUP_INDEX_W] == port.row_level[LEVEL_W-1:GROUP_INDEX_W])) begin
+      occupied_group[port.bit_level[GROUP_INDEX_W-1:0]] = port.bit_value;
     end
   end
 
@@ -136,10 +184,11 @@ module hsm_price_ladder
 
   always_ff @(posedge clk) begin
     if (port.row_read) begin
-      row_q      <= bitmap[read_row];
-      behind_q   <= bitmap[read_row] & behind_mask;
-      occupied_q <= read_row_word[port.row_level];
-      row_side_q <= port.row_side;
+      row_q            <= read_row_word;
+      behind_q         <= read_row_word & behind_mask;
+      occupied_group_q <= occupied_group;
+      occupied_bit_q   <= port.row_level[GROUP_INDEX_W-1:0];
+      row_side_q       <= port.row_side;
     end
   end
 
@@ -164,7 +213,7 @@ module hsm_price_ladder
   assign port.row_found       = (row_side_q == SIDE_BUY) ? bid_found : ask_found;
   assign port.row_found_level = (row_side_q == SIDE_BUY) ? bid_level : ask_level;
 
-  assign port.row_occupied    = occupied_q;
+  assign port.row_occupied    = occupied_group_q[occupied_bit_q];
   assign port.row_bits        = row_q;
 
   // ==========================================================================
@@ -190,11 +239,15 @@ module hsm_price_ladder
     end
   end
 
-  // A best price written in the same cycle is forwarded
-  assign port.best_buy = (port.best_write && (best_write_row == buy_row)) ?
-      port.best_write_value : best[buy_row];
-  assign port.best_sell = (port.best_write && (best_write_row == sell_row)) ?
-      port.best_write_value : best[sell_row];
+  // Only the trailing stage writes a best price beside a lookup, so only
+  // its write is forwarded, from its own flops
+  logic [ROW_INDEX_W-1:0] forward_row;
+
+  assign forward_row = {forward_instr[INSTR_BITS-1:0], forward_side};
+
+  assign port.best_buy = (forward_best && (forward_row == buy_row)) ? forward_value : best[buy_row];
+  assign port.best_sell = (forward_best && (forward_row == sell_row)) ? forward_value :
+      best[sell_row];
 
   // ==========================================================================
   // Instrument table copy

@@ -49,6 +49,21 @@ module hsm_sweep
 
   localparam logic [LANE_W-1:0] LANE_ID = LANE_W'(LANE);
 
+  // FOK sums are only compared with a 16-bit quantity, so they stop at
+  // 2^16. That keeps every adder of the pre-check at 17 bits.
+  localparam int FOK_W = QTY_W + 1;
+  localparam logic [FOK_W-1:0] FOK_FULL = FOK_W'(1) << QTY_W;
+
+  function automatic logic [FOK_W-1:0] fok_clip(logic [TOTAL_W-1:0] value);
+    return (value[TOTAL_W-1:QTY_W] != '0) ? FOK_FULL : {1'b0, value[QTY_W-1:0]};
+  endfunction
+
+  function automatic logic [FOK_W-1:0] fok_add(logic [FOK_W-1:0] a, logic [FOK_W-1:0] b);
+    logic [FOK_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return (sum >= {1'b0, FOK_FULL}) ? FOK_FULL : sum[FOK_W-1:0];
+  endfunction
+
   state_e state, state_n;
 
   // ==========================================================================
@@ -59,6 +74,7 @@ module hsm_sweep
   logic stop, stop_n;
   logic refused, refused_n;
   logic [LEVEL_W-1:0] cur_level, cur_level_n;
+  logic [PRICE_W-1:0] cur_price;
   level_t level, level_n;
   logic level_changed, level_changed_n;
   logic level_empty, level_empty_n;
@@ -69,26 +85,27 @@ module hsm_sweep
   logic rec_take_all, rec_take_all_n;
   logic rec_last_fill, rec_last_fill_n;
   logic [QTY_W-1:0] rec_hidden, rec_hidden_n;
-  logic [QTY_W-1:0] rec_refresh, rec_refresh_n;
+  logic [QTY_W-1:0] rec_refresh;
   logic [QTY_W-1:0] refresh_add, refresh_add_n;
+  logic refresh_due;
   logic [SLOT_W-1:0] cur_slot, cur_slot_n;
   logic next_found, next_found_n;
   logic next_reach, next_reach_n;
   logic [LEVEL_W-1:0] next_level, next_level_n;
   logic [SLOT_W-1:0] refresh_tail, refresh_tail_n;
   logic [SLOT_W-1:0] refresh_next, refresh_next_n;
-  logic [TOTAL_W-1:0] fok_sum, fok_sum_n;
-  logic [TOTAL_W-1:0] fok_level_sum, fok_level_sum_n;
+  logic [FOK_W-1:0] fok_sum, fok_sum_n;
+  logic [FOK_W-1:0] fok_level_sum, fok_level_sum_n;
   logic fok_same_firm, fok_same_firm_n;
   logic [NUM_LEVELS-1:0] fok_row, fok_row_n;
   logic [5:0] fok_stage, fok_stage_n;
   level_t fok_entry[4], fok_entry_n[4];
-  logic [TOTAL_W-1:0] fok_quad, fok_quad_n;
+  logic [FOK_W-1:0] fok_quad, fok_quad_n;
   logic fok_covered, fok_covered_n;
-  logic [TOTAL_W-1:0] fok_cover, fok_cover_n;
+  logic [FOK_W-1:0] fok_cover, fok_cover_n;
   logic [3:0] fok_mask, fok_mask_n;
-  logic [TOTAL_W-1:0] fok_part[4], fok_part_n[4];
-  logic [TOTAL_W-1:0] fok_pair[2], fok_pair_n[2];
+  logic [FOK_W-1:0] fok_part[4], fok_part_n[4];
+  logic [FOK_W-1:0] fok_pair[2], fok_pair_n[2];
 
   // ==========================================================================
   // Helpers
@@ -111,11 +128,19 @@ module hsm_sweep
   assign opp_side = !sweep.side;
   assign rd = store.read_record;
   assign lv = ladder.read_entry;
+
+  // The book mux takes the head slot straight from the level data, so the
+  // late RAM word meets only its last mux
+  assign sweep.head_read = state inside {S_LEVEL_DATA, S_FOK_LEVEL_DATA};
   assign same_firm = (sweep.stp != STP_NONE) && rec_same_firm;
   // Decisions on a fill take one compare each, the subtractions run beside them
   assign take_all = rec_take_all;
   assign last_fill = rec_last_fill;
   assign fill_qty = take_all ? rec.visible : remaining;
+
+  // The next shown part of an iceberg comes from the held record, a cycle
+  // after the RAM word
+  assign rec_refresh = min_qty(rec.display, rec_hidden);
   assign visible_less_order = level.visible - TOTAL_W'(rec.visible);
   assign visible_less_rest = level.visible - TOTAL_W'(remaining);
   assign fill_open = take_all ? rec_hidden : rec.open - remaining;
@@ -123,6 +148,7 @@ module hsm_sweep
 
   // Levels between the best opposite level and the limit
   logic [NUM_LEVELS-1:0] range_mask;
+  logic [NUM_LEVELS-1:0] range_q;
   logic [LEVEL_W-1:0] range_low;
   logic [LEVEL_W-1:0] range_high;
   logic [3:0] pick_valid, pick_valid_n;
@@ -134,6 +160,14 @@ module hsm_sweep
   always_comb begin
     for (int i = 0; i < NUM_LEVELS; i++) begin
       range_mask[i] = (LEVEL_W'(i) >= range_low) && (LEVEL_W'(i) <= range_high);
+    end
+  end
+
+  // The range is held from the row read cycle, so the first pick of the
+  // scan waits for no compare
+  always_ff @(posedge clk) begin
+    if (state == S_FOK_ROW) begin
+      range_q <= range_mask;
     end
   end
 
@@ -198,7 +232,6 @@ module hsm_sweep
     rec_take_all_n          = rec_take_all;
     rec_last_fill_n         = rec_last_fill;
     rec_hidden_n            = rec_hidden;
-    rec_refresh_n           = rec_refresh;
     refresh_add_n           = refresh_add;
     cur_slot_n              = cur_slot;
     refresh_tail_n          = refresh_tail;
@@ -303,29 +336,26 @@ module hsm_sweep
       // ----------------------------------------------------------------------
 
       S_LEVEL_DATA: begin
-        level_n         = lv;
-        store.read      = 1'b1;
-        store.read_slot = lv.head;
-        cur_slot_n      = lv.head;
-        state_n         = S_RECORD;
+        level_n    = lv;
+        store.read = 1'b1;
+        cur_slot_n = lv.head;
+        state_n    = S_RECORD;
       end
 
       S_RECORD: begin
         rec_n           = rd;
         rec_whole_n     = rd.visible == rd.open;
         rec_hidden_n    = rd.open - rd.visible;
-        rec_refresh_n   = min_qty(rd.display, rd.open - rd.visible);
         // The fill decisions are taken here from the RAM data into flops
         rec_same_firm_n = rd.firm == sweep.firm;
         rec_tail_n      = rd.next == cur_slot;
         rec_take_all_n  = remaining >= rd.visible;
         rec_last_fill_n = remaining == rd.visible;
         state_n         = S_FILL;
-        // The row is read while the tail of the level is filled, so the
-        // next level comes from a flop when the level empties
-        if (rd.next == cur_slot) begin
-          ladder.row_read = 1'b1;
-        end
+        // The row is read with every record, so the next level comes from a
+        // flop when the level empties. The tail compare on the RAM word
+        // would come too late for the enable of the row registers.
+        ladder.row_read = 1'b1;
       end
 
       S_FILL: begin
@@ -381,7 +411,7 @@ module hsm_sweep
             sweep.evt.order_id        = sweep.order_id;
             sweep.evt.quantity        = TOTAL_W'(fill_qty);
             sweep.evt.leaves          = take_all ? remaining - rec.visible : '0;
-            sweep.evt.price           = sweep.base + PRICE_W'(cur_level);
+            sweep.evt.price           = cur_price;
             sweep.evt.client_id       = sweep.client_id;
             sweep.evt.contra_session  = rec.session;
             sweep.evt.contra_order_id = resting_id;
@@ -489,12 +519,8 @@ module hsm_sweep
         if (go) begin
           if (level_changed) begin
             sweep.emit = 1'b1;
-            sweep.evt = level_event(
-              opp_side,
-              sweep.instrument,
-              sweep.base + PRICE_W'(cur_level),
-              level_empty ? '0 : level.visible
-            );
+            sweep.evt = level_event(opp_side, sweep.instrument, cur_price,
+                                    level_empty ? '0 : level.visible);
           end
           if (level_empty) begin
             ladder.bit_write        = 1'b1;
@@ -532,14 +558,14 @@ module hsm_sweep
       end
 
       S_FOK_RANGE: begin
-        fok_row_n     = ladder.row_bits & range_mask;
+        fok_row_n     = ladder.row_bits & range_q;
         fok_stage_n   = '0;
         fok_covered_n = 1'b0;
         state_n       = S_FOK_SCAN;
       end
 
       S_FOK_SCAN: begin
-        fok_covered_n = fok_sum >= TOTAL_W'(remaining);
+        fok_covered_n = fok_sum >= FOK_W'(remaining);
         if (fok_covered) begin
           ladder.read       = 1'b1;
           ladder.read_level = sweep.first_level;
@@ -563,13 +589,13 @@ module hsm_sweep
           fok_mask_n  = pick_valid;
           for (int b = 0; b < 4; b++) begin
             fok_entry_n[b] = fok_mask[b] ? ladder.quad_entries[b] : '0;
-            fok_part_n[b]  = fok_entry[b].visible + fok_entry[b].hidden;
+            fok_part_n[b]  = fok_add(fok_clip(fok_entry[b].visible), fok_clip(fok_entry[b].hidden));
           end
-          fok_pair_n[0] = fok_part[0] + fok_part[1];
-          fok_pair_n[1] = fok_part[2] + fok_part[3];
-          fok_quad_n    = fok_pair[0] + fok_pair[1];
+          fok_pair_n[0] = fok_add(fok_part[0], fok_part[1]);
+          fok_pair_n[1] = fok_add(fok_part[2], fok_part[3]);
+          fok_quad_n    = fok_add(fok_pair[0], fok_pair[1]);
           if (fok_stage[4]) begin
-            fok_sum_n = fok_sum + fok_quad;
+            fok_sum_n = fok_add(fok_sum, fok_quad);
           end
         end
       end
@@ -581,11 +607,10 @@ module hsm_sweep
       end
 
       S_FOK_LEVEL_DATA: begin
-        level_n         = lv;
-        store.read      = 1'b1;
-        store.read_slot = lv.head;
-        cur_slot_n      = lv.head;
-        state_n         = S_FOK_RECORD;
+        level_n    = lv;
+        store.read = 1'b1;
+        cur_slot_n = lv.head;
+        state_n    = S_FOK_RECORD;
       end
 
       S_FOK_RECORD: begin
@@ -602,12 +627,12 @@ module hsm_sweep
         fok_same_firm_n = rec.firm == sweep.firm;
         if (sweep.stp == STP_RESTING) begin
           if (rec.firm != sweep.firm) begin
-            fok_sum_n   = fok_sum + TOTAL_W'(rec.open);
-            fok_cover_n = fok_sum + TOTAL_W'(rec.open);
+            fok_sum_n   = fok_add(fok_sum, FOK_W'(rec.open));
+            fok_cover_n = fok_add(fok_sum, FOK_W'(rec.open));
           end
         end else if (rec.firm != sweep.firm) begin
-          fok_cover_n     = fok_cover + TOTAL_W'(rec.visible);
-          fok_level_sum_n = fok_level_sum + TOTAL_W'(rec.open);
+          fok_cover_n     = fok_add(fok_cover, FOK_W'(rec.visible));
+          fok_level_sum_n = fok_add(fok_level_sum, FOK_W'(rec.open));
         end
         state_n = S_FOK_CHECK;
       end
@@ -619,15 +644,15 @@ module hsm_sweep
           store.read      = 1'b1;
           store.read_slot = rec.next;
         end
-        if (fok_cover >= TOTAL_W'(remaining)) begin
+        if (fok_cover >= FOK_W'(remaining)) begin
           state_n = S_FOK_PASS;
         end else if (fok_same_firm && (sweep.stp != STP_RESTING)) begin
           refused_n = 1'b1;
           state_n   = S_DONE;
         end else if (rec.next == cur_slot) begin
           if (sweep.stp != STP_RESTING) begin
-            fok_sum_n   = fok_sum + fok_level_sum;
-            fok_cover_n = fok_sum + fok_level_sum;
+            fok_sum_n   = fok_add(fok_sum, fok_level_sum);
+            fok_cover_n = fok_add(fok_sum, fok_level_sum);
           end
           state_n = S_FOK_FIND;
         end else begin
@@ -642,7 +667,7 @@ module hsm_sweep
       end
 
       S_FOK_RESULT: begin
-        if (fok_sum >= TOTAL_W'(remaining)) begin
+        if (fok_sum >= FOK_W'(remaining)) begin
           state_n = S_FOK_PASS;
         end else if (ladder.row_found && reaches(
                 sweep.side, sweep.limit, ladder.row_found_level
@@ -672,9 +697,9 @@ module hsm_sweep
 
     // The shown part of a refreshed iceberg joins the level one cycle after
     // the fill, to keep one adder in each path
-    if (refresh_add != '0) begin
-      level_n.visible = level.visible + TOTAL_W'(refresh_add);
-      level_n.hidden  = level.hidden - TOTAL_W'(refresh_add);
+    if (refresh_due) begin
+      level_n.visible = total_plus(level.visible, refresh_add);
+      level_n.hidden  = total_minus(level.hidden, refresh_add);
       refresh_add_n   = '0;
     end
   end
@@ -688,46 +713,141 @@ module hsm_sweep
       state     <= S_IDLE;
       fok_stage <= '0;
     end else begin
-      state     <= state_n;
-      fok_stage <= fok_stage_n;
+      if (state != state_n) begin
+        state <= state_n;
+      end
+      if (fok_stage != fok_stage_n) begin
+        fok_stage <= fok_stage_n;
+      end
+    end
+  end
+
+  // Load enables by state. The start values load whenever the matcher may
+  // start a sweep, as above.
+  logic start_load;
+
+  assign start_load = (state == S_IDLE) && sweep.arm;
+
+  always_ff @(posedge clk) begin
+    if (start_load || (state == S_FILL)) begin
+      remaining <= remaining_n;
+      stop      <= stop_n;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((state != S_IDLE) || sweep.arm) begin
-      remaining     <= remaining_n;
-      stop          <= stop_n;
-      refused       <= refused_n;
-      cur_level     <= cur_level_n;
-      level         <= level_n;
+    if (start_load || (state inside {S_FOK_SCAN, S_FOK_CHECK, S_FOK_RESULT})) begin
+      refused <= refused_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_load || (state inside {S_LEVEL_END, S_FOK_SCAN, S_FOK_RESULT, S_FOK_PASS})) begin
+      cur_level <= cur_level_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_load || (state inside {S_FILL, S_LEVEL_END})) begin
       level_changed <= level_changed_n;
       level_empty   <= level_empty_n;
-      rec           <= rec_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state inside {S_LEVEL_DATA, S_FILL, S_FOK_LEVEL_DATA}) || refresh_due) begin
+      level <= level_n;
+    end
+  end
+
+  // The pending refresh enables the level register, so it is reset, and a
+  // flag beside it saves the compare with zero
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refresh_add <= '0;
+      refresh_due <= 1'b0;
+    end else if (start_load || (state == S_FILL) || refresh_due) begin
+      refresh_add <= refresh_add_n;
+      refresh_due <= refresh_add_n != '0;
+    end
+  end
+
+  // Price of the current level, formed while its entry is read, a cycle
+  // before the first event that carries it
+  always_ff @(posedge clk) begin
+    if (state == S_LEVEL_DATA) begin
+      cur_price <= sweep.base + PRICE_W'(cur_level);
+    end
+  end
+
+  // Head record and the fill decisions taken from it
+  always_ff @(posedge clk) begin
+    if (state inside {S_RECORD, S_FOK_RECORD}) begin
+      rec <= rec_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == S_RECORD) begin
       rec_whole     <= rec_whole_n;
       rec_same_firm <= rec_same_firm_n;
       rec_tail      <= rec_tail_n;
       rec_take_all  <= rec_take_all_n;
       rec_last_fill <= rec_last_fill_n;
       rec_hidden    <= rec_hidden_n;
-      rec_refresh   <= rec_refresh_n;
-      refresh_add   <= refresh_add_n;
-      cur_slot      <= cur_slot_n;
-      refresh_tail  <= refresh_tail_n;
-      next_found    <= next_found_n;
-      next_reach    <= next_reach_n;
-      next_level    <= next_level_n;
-      refresh_next  <= refresh_next_n;
-      fok_sum       <= fok_sum_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state inside {S_LEVEL_DATA, S_FILL, S_REFRESH_NEXT, S_FOK_LEVEL_DATA, S_FOK_CHECK}) begin
+      cur_slot <= cur_slot_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == S_FILL) begin
+      next_found   <= next_found_n;
+      next_reach   <= next_reach_n;
+      next_level   <= next_level_n;
+      refresh_tail <= refresh_tail_n;
+      refresh_next <= refresh_next_n;
+    end
+  end
+
+  // FOK pre-check
+  always_ff @(posedge clk) begin
+    if (start_load || (state inside {S_FOK_SCAN, S_FOK_WALK, S_FOK_CHECK})) begin
+      fok_sum   <= fok_sum_n;
+      fok_cover <= fok_cover_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state inside {S_FOK_LEVEL, S_FOK_WALK}) begin
       fok_level_sum <= fok_level_sum_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == S_FOK_WALK) begin
       fok_same_firm <= fok_same_firm_n;
-      fok_row       <= fok_row_n;
-      fok_covered   <= fok_covered_n;
-      fok_cover     <= fok_cover_n;
-      fok_mask      <= fok_mask_n;
-      fok_part      <= fok_part_n;
-      fok_pair      <= fok_pair_n;
-      fok_entry     <= fok_entry_n;
-      fok_quad      <= fok_quad_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state inside {S_FOK_RANGE, S_FOK_SCAN}) begin
+      fok_row     <= fok_row_n;
+      fok_covered <= fok_covered_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == S_FOK_SCAN) begin
+      fok_mask  <= fok_mask_n;
+      fok_part  <= fok_part_n;
+      fok_pair  <= fok_pair_n;
+      fok_entry <= fok_entry_n;
+      fok_quad  <= fok_quad_n;
     end
   end
 

@@ -33,6 +33,9 @@ interface hsm_sweep_if;
   logic                          emit;
   event_t                        evt;
 
+  // The record read of this cycle is at the head of the level read before
+  logic                          head_read;
+
   modport matcher(
       output arm,
       output start,
@@ -54,7 +57,8 @@ interface hsm_sweep_if;
       input stopped,
       input refused,
       input emit,
-      input evt
+      input evt,
+      input head_read
   );
 
   modport sweep(
@@ -78,7 +82,8 @@ interface hsm_sweep_if;
       output stopped,
       output refused,
       output emit,
-      output evt
+      output evt,
+      output head_read
   );
 
 endinterface

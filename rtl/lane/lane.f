@@ -3,6 +3,7 @@ rtl/lane/hsm_store_if.sv
 rtl/lane/hsm_ladder_if.sv
 rtl/lane/hsm_sweep_if.sv
 rtl/lane/hsm_cancel_if.sv
+rtl/lane/hsm_uncross_if.sv
 rtl/lane/hsm_lane_find.sv
 rtl/lane/hsm_lane_bank.sv
 rtl/lane/hsm_free_queue.sv
@@ -10,6 +11,10 @@ rtl/lane/hsm_order_store.sv
 rtl/lane/hsm_price_ladder.sv
 rtl/lane/hsm_sweep.sv
 rtl/lane/hsm_cancel.sv
+rtl/lane/hsm_auction_select.sv
+rtl/lane/hsm_auction.sv
+rtl/lane/hsm_uncross_gather.sv
+rtl/lane/hsm_uncross.sv
 rtl/lane/hsm_lane_book_mux.sv
 rtl/lane/hsm_matcher.sv
 rtl/lane/hsm_lane.sv

@@ -58,6 +58,7 @@ module tb_lane_core #(
   bit use_post_only;
   bit use_mass;
   bit use_prefill;
+  bit use_uncross;
   int unsigned rng;
 
   // Instruments left in a call phase, where the book may cross
@@ -136,6 +137,17 @@ module tb_lane_core #(
     return c;
   endfunction
 
+  function automatic lane_cmd_t uncross_cmd(int unsigned instr, int reference, bit last = 1);
+    lane_cmd_t c = blank_cmd();
+    c.op = CMD_UNCROSS;
+    c.last = last;
+    c.local_instr = LOCAL_INSTR_W'(instr);
+    c.instrument = INSTR_W'(100 + instr);
+    c.base = PRICE_W'(BASE_PRICE * (instr + 1));
+    c.ref_price = PRICE_W'(reference);
+    return c;
+  endfunction
+
   function automatic order_id_t id_of(int unsigned slot, int unsigned gen);
     order_id_t id;
     id.transient = 0;
@@ -158,7 +170,9 @@ module tb_lane_core #(
       gap = 0;
     end else begin
       if (cmd_if.valid && cmd_if.ready) begin
-        if (cmd_if.cmd.op == CMD_ADD && !cmd_if.cmd.match) call_phase[cmd_if.cmd.local_instr] = 1;
+        if ((cmd_if.cmd.op == CMD_ADD || cmd_if.cmd.op == CMD_REPLACE) && !cmd_if.cmd.match)
+          call_phase[cmd_if.cmd.local_instr] = 1;
+        if (cmd_if.cmd.op == CMD_UNCROSS) call_phase[cmd_if.cmd.local_instr] = 0;
         model.process(cmd_if.cmd);
         while (model.out.size() != 0) expected.push_back(model.out.pop_front());
         void'(pending.pop_front());

@@ -40,6 +40,8 @@ package tb_lane_model_pkg;
     int unsigned     table_base[int];
 
     event_t          out                   [$ ];
+    event_t          held;
+    bit              held_valid;
 
     // Conservation counters
     longint unsigned added_qty;
@@ -63,6 +65,7 @@ package tb_lane_model_pkg;
       transient_count = 0;
       book.delete();
       out.delete();
+      held_valid = 0;
       added_qty = 0;
       filled_qty = 0;
       cancelled_qty = 0;
@@ -326,16 +329,32 @@ package tb_lane_model_pkg;
         CMD_CANCEL:      cancel_or_replace(cmd);
         CMD_REPLACE:     cancel_or_replace(cmd);
         CMD_MASS_CANCEL: mass_cancel(cmd);
+        CMD_UNCROSS:     uncross(cmd);
         default:         ;
       endcase
-      if (cmd.last) begin
-        if (out.size() == start) begin
+      close_message(start, cmd.last);
+    endfunction
+
+    // The last event of a message waits until the message ends, since a
+    // command without its end mark (an uncross of a walk) may be followed by
+    // one that gives no event
+    function void close_message(int start, bit last);
+      event_t fresh[$];
+      while (out.size() > start) fresh.push_front(out.pop_back());
+      if (held_valid) fresh.push_front(held);
+      held_valid = 0;
+      if (last) begin
+        if (fresh.size() == 0) begin
           event_t e = blank();
           e.kind = EVT_NONE;
-          out.push_back(e);
+          fresh.push_back(e);
         end
-        out[$].last = 1;
+        fresh[$].last = 1;
+      end else if (fresh.size() != 0) begin
+        held = fresh.pop_back();
+        held_valid = 1;
       end
+      while (fresh.size() != 0) out.push_back(fresh.pop_front());
     endfunction
 
     function bit crosses(int unsigned instr, bit side, int unsigned level, bit match);
@@ -505,6 +524,150 @@ package tb_lane_model_pkg;
         release_slot(slot, o.gen);
         emit_level(o.instr, o.side, o.level);
       end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Uncross
+    // ------------------------------------------------------------------------
+
+    // Open quantity of one level, shown and hidden
+    function longint unsigned level_open(int unsigned instr, bit side, int unsigned level);
+      longint unsigned sum = 0;
+      int k = key(instr, side, level);
+      if (!book.exists(k)) return 0;
+      for (int i = 0; i < book[k].size(); i++) sum += orders[book[k][i]].open;
+      return sum;
+    endfunction
+
+    // Price by maximum volume, minimum imbalance, nearest reference, lower
+    // price. Returns the volume, 0 when the book does not cross.
+    function longint unsigned uncross_price(int unsigned instr, longint base, longint reference,
+                                            output int unsigned price_level,
+                                            output longint unsigned imbalance, output bit surplus);
+      longint unsigned bid_open[256];
+      longint unsigned ask_open[256];
+      longint unsigned best_volume = 0;
+      longint unsigned best_imbalance = 0;
+      longint best_distance = 0;
+      price_level = 0;
+      imbalance = 0;
+      surplus = 0;
+      for (int p = 0; p < 256; p++) begin
+        bid_open[p] = level_open(instr, SIDE_BUY, p);
+        ask_open[p] = level_open(instr, SIDE_SELL, p);
+      end
+      for (int p = 0; p < 256; p++) begin
+        longint unsigned demand = 0;
+        longint unsigned supply = 0;
+        longint unsigned volume;
+        longint unsigned gap;
+        longint distance = base + p - reference;
+        if (distance < 0) distance = -distance;
+        for (int q = p; q < 256; q++) demand += bid_open[q];
+        for (int q = 0; q <= p; q++) supply += ask_open[q];
+        volume = (demand < supply) ? demand : supply;
+        gap = (demand > supply) ? demand - supply : supply - demand;
+        if (volume == 0) continue;
+        if (volume > best_volume || (volume == best_volume && (gap < best_imbalance ||
+            (gap == best_imbalance && distance < best_distance)))) begin
+          best_volume = volume;
+          best_imbalance = gap;
+          best_distance = distance;
+          price_level = p;
+          surplus = supply > demand;
+        end
+      end
+      imbalance = best_imbalance;
+      return best_volume;
+    endfunction
+
+    function void uncross(lane_cmd_t cmd);
+      int unsigned instr = cmd.local_instr;
+      int unsigned level;
+      longint unsigned imbalance;
+      bit surplus;
+      longint unsigned volume;
+      longint unsigned left;
+      int unsigned bid_level = 0;
+      int unsigned ask_level = 0;
+      event_t e = blank();
+      volume = uncross_price(instr, longint'($signed(cmd.base)), longint'($signed(cmd.ref_price)),
+                             level, imbalance, surplus);
+      e.kind = EVT_AUCTION;
+      e.instrument = cmd.instrument;
+      if (volume == 0) begin
+        e.price = cmd.ref_price;
+        out.push_back(e);
+        return;
+      end
+      e.price = cmd.base + PRICE_W'(level);
+      e.quantity = TOTAL_W'(volume);
+      e.side = surplus;
+      e.client_id = CLIENT_ID_W'(imbalance);
+      out.push_back(e);
+
+      // Allocation in price-time priority, head against head
+      left = volume;
+      while (left > 0) begin
+        int unsigned bid_slot;
+        int unsigned ask_slot;
+        int unsigned q;
+        bit bid_empty = 0;
+        bit ask_empty = 0;
+        event_t f = blank();
+        if (!best(instr, SIDE_BUY, bid_level) || !best(instr, SIDE_SELL, ask_level)) begin
+          $error("model: uncross volume left with an empty side");
+          return;
+        end
+        bid_slot = book[key(instr, SIDE_BUY, bid_level)][0];
+        ask_slot = book[key(instr, SIDE_SELL, ask_level)][0];
+        q = orders[bid_slot].visible;
+        if (orders[ask_slot].visible < q) q = orders[ask_slot].visible;
+        if (left < q) q = int'(left);
+        left -= q;
+        orders[bid_slot].visible -= q;
+        orders[bid_slot].open -= q;
+        orders[ask_slot].visible -= q;
+        orders[ask_slot].open -= q;
+        filled_qty += 2 * q;
+        f.kind = EVT_FILL;
+        f.auction = 1'b1;
+        f.side = SIDE_BUY;
+        f.instrument = cmd.instrument;
+        f.session = SESSION_W'(orders[bid_slot].session);
+        f.order_id = slot_id(bid_slot, orders[bid_slot].gen);
+        f.quantity = TOTAL_W'(q);
+        f.leaves = QTY_W'(orders[bid_slot].open);
+        f.price = cmd.base + PRICE_W'(level);
+        f.contra_session = SESSION_W'(orders[ask_slot].session);
+        f.contra_order_id = slot_id(ask_slot, orders[ask_slot].gen);
+        f.contra_leaves = QTY_W'(orders[ask_slot].open);
+        out.push_back(f);
+        bid_empty = settle_head(bid_slot);
+        ask_empty = settle_head(ask_slot);
+        if (bid_empty) emit_level(instr, SIDE_BUY, bid_level);
+        if (ask_empty) emit_level(instr, SIDE_SELL, ask_level);
+      end
+      if (level_exists(instr, SIDE_BUY, bid_level)) emit_level(instr, SIDE_BUY, bid_level);
+      if (level_exists(instr, SIDE_SELL, ask_level)) emit_level(instr, SIDE_SELL, ask_level);
+    endfunction
+
+    // A filled head leaves, and a used-up iceberg shows again at the tail.
+    // Returns 1 when its level is left empty.
+    function bit settle_head(int unsigned slot);
+      order_t o = orders[slot];
+      int k = key(o.instr, o.side, o.level);
+      if (o.open == 0) begin
+        remove_order(slot);
+        release_slot(slot, o.gen);
+        return !book.exists(k);
+      end
+      if (o.visible == 0) begin
+        orders[slot].visible = (o.display < o.open) ? o.display : o.open;
+        void'(book[k].pop_front());
+        book[k].push_back(slot);
+      end
+      return 0;
     endfunction
 
   endclass

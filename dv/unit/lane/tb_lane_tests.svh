@@ -438,11 +438,242 @@ task automatic test_types();
 endtask
 
 // ==========================================================================
+// Uncross
+// ==========================================================================
+
+function automatic lane_cmd_t call_add(int unsigned instr, bit side, int unsigned level,
+                                       int unsigned qty, int unsigned session,
+                                       int unsigned display = 0);
+  lane_cmd_t c = add_cmd(instr, side, level, qty, session, session, TIF_REST, display);
+  c.match = 1'b0;
+  return c;
+endfunction
+
+// The auction event of the last uncross, checked against a hand-worked result
+function automatic void expect_auction(longint price, longint volume, longint imbalance,
+                                       bit surplus, string what);
+  for (int i = observed.size() - 1; i >= 0; i--) begin
+    if (observed[i].kind == EVT_AUCTION) begin
+      if (longint'($signed(observed[i].price)) != price || observed[i].quantity != volume ||
+          observed[i].client_id != imbalance || observed[i].side != surplus) begin
+        $error("%s: auction at %0d for %0d, imbalance %0d side %0d, expected %0d for %0d, %0d %0d",
+               what, $signed(observed[i].price), observed[i].quantity, observed[i].client_id,
+               observed[i].side, price, volume, imbalance, surplus);
+        errors++;
+      end
+      return;
+    end
+  end
+  $error("%s: no auction event", what);
+  errors++;
+endfunction
+
+// Every order of both sides of one instrument removed
+task automatic clear_instrument(int unsigned instr);
+  run(add_cmd(instr, SIDE_BUY, 255, 65535, 30, 30, TIF_IOC));
+  run(add_cmd(instr, SIDE_SELL, 0, 65535, 30, 30, TIF_IOC));
+endtask
+
+task automatic test_uncross();
+  longint base = BASE_PRICE;
+
+  // One side empty, then a book that does not cross
+  run(call_add(0, SIDE_BUY, 100, 10, 1));
+  run(call_add(0, SIDE_BUY, 101, 5, 2));
+  run(uncross_cmd(0, 1100));
+  expect_auction(1100, 0, 0, 0, "bids only");
+  run(call_add(0, SIDE_SELL, 102, 10, 3));
+  run(uncross_cmd(0, 1050));
+  expect_auction(1050, 0, 0, 0, "no cross");
+  clear_instrument(0);
+
+  // Tied volume at levels 100 to 110, where the imbalance is 0 up to 104
+  run(call_add(0, SIDE_BUY, 110, 10, 1));
+  run(call_add(0, SIDE_SELL, 100, 10, 2));
+  run(call_add(0, SIDE_SELL, 105, 5, 3));
+  run(uncross_cmd(0, base + 200));
+  expect_auction(base + 104, 10, 0, 0, "tied volume");
+  clear_instrument(0);
+
+  // Tied volume and imbalance: the reference decides, inside and outside
+  // the range, and outside the band and the 32-bit range of levels
+  begin
+    longint refs[6] = '{base + 105, base + 50, base + 400, -64'sd2147483648, 2147483647, 0};
+    longint want[6] = '{base + 105, base + 100, base + 110, base + 100, base + 110, base + 100};
+    foreach (refs[i]) begin
+      run(call_add(0, SIDE_BUY, 110, 10, 1));
+      run(call_add(0, SIDE_SELL, 100, 10, 2));
+      run(uncross_cmd(0, int'(refs[i])));
+      expect_auction(want[i], 10, 0, 0, "tied imbalance");
+    end
+  end
+
+  // The best prices always form one run of levels, so two levels at equal
+  // distance from the reference never both qualify. The reference in the
+  // middle of an even run picks itself.
+  run(call_add(0, SIDE_BUY, 111, 6, 1));
+  run(call_add(0, SIDE_SELL, 100, 6, 2));
+  run(uncross_cmd(0, base + 106));
+  expect_auction(base + 106, 6, 0, 0, "reference inside the run");
+
+  // Crossing at level 0 and level 255, with the surplus on either side
+  run(call_add(0, SIDE_BUY, 0, 5, 1));
+  run(call_add(0, SIDE_SELL, 0, 3, 2));
+  run(uncross_cmd(0, base + 128));
+  expect_auction(base, 3, 2, 0, "cross at level 0");
+  clear_instrument(0);
+  run(call_add(0, SIDE_BUY, 255, 4, 1));
+  run(call_add(0, SIDE_SELL, 255, 6, 2));
+  run(uncross_cmd(0, base));
+  expect_auction(base + 255, 4, 2, 1, "cross at level 255");
+  clear_instrument(0);
+  run(call_add(0, SIDE_BUY, 255, 7, 1));
+  run(call_add(0, SIDE_SELL, 0, 7, 2));
+  run(uncross_cmd(0, base - 10));
+  expect_auction(base, 7, 0, 0, "full band, reference below");
+  run(call_add(0, SIDE_BUY, 255, 7, 1));
+  run(call_add(0, SIDE_SELL, 0, 7, 2));
+  run(uncross_cmd(0, base + 300));
+  expect_auction(base + 255, 7, 0, 0, "full band, reference above");
+
+  // Hidden quantity decides the price: shown only, the volume would be 1
+  run(call_add(1, SIDE_BUY, 110, 10, 1, 1));
+  run(call_add(1, SIDE_SELL, 100, 6, 2));
+  run(call_add(1, SIDE_SELL, 108, 3, 3));
+  run(uncross_cmd(1, 2 * base));
+  expect_auction(2 * base + 108, 9, 1, 0, "hidden quantity");
+  clear_instrument(1);
+
+  // Icebergs on both sides refreshed alone and behind others, several
+  // levels emptied on each side, partial heads left at the end
+  run(call_add(2, SIDE_BUY, 120, 40, 1, 3));
+  run(call_add(2, SIDE_BUY, 120, 4, 2));
+  run(call_add(2, SIDE_BUY, 120, 9, 3, 2));
+  run(call_add(2, SIDE_BUY, 118, 5, 4));
+  run(call_add(2, SIDE_BUY, 117, 30, 5, 7));
+  run(call_add(2, SIDE_BUY, 90, 8, 6));
+  run(call_add(2, SIDE_SELL, 100, 12, 7, 5));
+  run(call_add(2, SIDE_SELL, 101, 3, 8));
+  run(call_add(2, SIDE_SELL, 101, 3, 9));
+  run(call_add(2, SIDE_SELL, 110, 50, 10, 4));
+  run(call_add(2, SIDE_SELL, 110, 6, 11));
+  run(call_add(2, SIDE_SELL, 119, 20, 12));
+  run(uncross_cmd(2, 3 * base + 115));
+  run(uncross_cmd(2, 3 * base + 115));
+  expect_auction(3 * base + 115, 0, 0, 0, "uncrossed book");
+
+  // Equal orders on both sides, so every fill takes both heads
+  for (int i = 0; i < 12; i++) begin
+    send(call_add(3, SIDE_BUY, 130 + i % 3, 5, 1 + i % 4));
+    send(call_add(3, SIDE_SELL, 126 + i % 4, 5, 5 + i % 4));
+  end
+  drain();
+  run(uncross_cmd(3, 4 * base + 128));
+
+  // A walk: uncrosses without end marks, closed by the end command, sent
+  // back to back
+  for (int i = 0; i < INSTRS; i++) begin
+    send(call_add(i, SIDE_BUY, 60 + i, 7 + i, 1));
+    send(call_add(i, SIDE_SELL, 55, 5, 2, 2));
+    send(call_add(i, SIDE_SELL, 58 + 2 * i, 6, 3));
+  end
+  for (int i = 0; i < INSTRS; i++) send(uncross_cmd(i, BASE_PRICE * (i + 1) + 57, 0));
+  begin
+    lane_cmd_t c = blank_cmd();
+    c.op = CMD_END;
+    send(c);
+  end
+  drain();
+  for (int i = 0; i < INSTRS; i++) clear_instrument(i);
+endtask
+
+// Store of 64 slots full of a crossed book, uncrossed, then refilled from
+// the slots that the uncross freed
+task automatic test_uncross_exhaust();
+  for (int i = 0; i < SLOTS; i++)
+    send(call_add(i % INSTRS, i % 2, (i % 2) ? 100 + i % 7 : 103 - i % 5, 1 + i % 9, 1 + i % 5,
+                  (i % 11 == 0) ? 2 : 0));
+  drain();
+  run(call_add(0, SIDE_BUY, 50, 3, 1));
+  expect_last(EVT_REJECT, RSN_NO_FREE_SLOT, "store full before the uncross");
+  for (int i = 0; i < INSTRS; i++) run(uncross_cmd(i, BASE_PRICE * (i + 1) + 101));
+  for (int i = 0; i < SLOTS / 2; i++) send(add_cmd(i % INSTRS, SIDE_BUY, 20 + i % 30, 2, 1, 1));
+  drain();
+endtask
+
+// Full size: every instrument with a random crossed book, one walk over all
+// 256 under backpressure and random spacing
+task automatic test_uncross_walk();
+  int orders = 60;
+  longint start;
+  lane_cmd_t c;
+  void'($value$plusargs("ORDERS=%d", orders));
+  rng = $urandom | 1;
+  for (int i = 0; i < INSTRS; i++) begin
+    for (int k = 0; k < orders; k++) begin
+      bit side = next_random(2);
+      int unsigned level = (side == SIDE_BUY) ? 80 + next_random(60) : 100 + next_random(60);
+      int unsigned qty = 1 + next_random(500);
+      send(call_add(i, side, level, qty, 1 + next_random(9),
+                    (next_random(5) == 0) ? 1 + next_random(qty) : 0));
+    end
+  end
+  drain();
+  ready_percent = 70;
+  gap_max = 4;
+  gap_zero_percent = 50;
+  start = cycle;
+  for (int i = 0; i < INSTRS; i++)
+    send(uncross_cmd(i, BASE_PRICE * (i + 1) + 60 + next_random(100), 0));
+  c = blank_cmd();
+  c.op = CMD_END;
+  send(c);
+  drain();
+  $display("walk of %0d instruments with %0d orders each: %0d cycles", INSTRS, orders,
+           cycle - start);
+  ready_percent = 100;
+  gap_max = 0;
+  for (int i = 0; i < INSTRS; i++) begin
+    if (model.book_crossed(i)) begin
+      $error("instrument %0d still crossed after the walk", i);
+      errors++;
+    end
+  end
+endtask
+
+// ==========================================================================
 // Random stream
 // ==========================================================================
 
+// With uncrosses, instruments leave OPEN for a call phase, where adds rest
+// without matching, and come back through an uncross or a walk
+bit in_call[INSTRS];
+lane_cmd_t walk_queue[$];
+
+function automatic lane_cmd_t phase_cmd();
+  int unsigned instr = next_random(INSTRS);
+  if (next_random(4) == 0) begin
+    lane_cmd_t c = blank_cmd();
+    for (int i = 0; i < INSTRS; i++) begin
+      if (in_call[i]) walk_queue.push_back(uncross_cmd(i, BASE_PRICE * (i + 1) + 90 +
+                                                       next_random(40), 0));
+      in_call[i] = 0;
+    end
+    c.op = CMD_END;
+    walk_queue.push_back(c);
+    return walk_queue.pop_front();
+  end
+  if (!in_call[instr]) begin
+    in_call[instr] = 1;
+    return random_cmd();
+  end
+  in_call[instr] = 0;
+  return uncross_cmd(instr, BASE_PRICE * (instr + 1) + 90 + next_random(40));
+endfunction
+
 function automatic lane_cmd_t random_cmd();
   int unsigned pick = next_random(100);
+  lane_cmd_t phased;
   int unsigned instr = next_random(INSTRS);
   int unsigned session = 1 + next_random(6);
   int unsigned firm = session % 3;
@@ -451,6 +682,8 @@ function automatic lane_cmd_t random_cmd();
   int unsigned qty = 1 + next_random(40);
   int unsigned live[$];
   lane_cmd_t c;
+  if (walk_queue.size() != 0) return walk_queue.pop_front();
+  if (use_uncross && next_random(40) == 0) return phase_cmd();
   foreach (model.orders[s]) if (model.orders[s].valid) live.push_back(s);
 
   if (pick < 30 && live.size() != 0) begin
@@ -472,7 +705,7 @@ function automatic lane_cmd_t random_cmd();
         25
     ));
     int unsigned new_qty = next_random(8) == 0 ? 0 : 1 + next_random(40);
-    return replace_cmd(
+    c = replace_cmd(
         id_of(
             s, model.orders[s].gen
         ),
@@ -489,6 +722,8 @@ function automatic lane_cmd_t random_cmd();
         use_post_only && next_random(
             4) == 0
     );
+    if (use_uncross && in_call[c.local_instr]) c.match = 1'b0;
+    return c;
   end
   if (pick < 34) return cancel_cmd(id_of(next_random(SLOTS + 8), next_random(3)), session, firm);
   c = add_cmd(instr, side, level, qty, session, firm);
@@ -512,6 +747,11 @@ function automatic lane_cmd_t random_cmd();
   end
   if (use_stp) c.stp = 2'(next_random(4));
   if (use_post_only && c.tif == TIF_REST && !c.market && next_random(5) == 0) c.post_only = 1'b1;
+  if (use_uncross && in_call[instr] && c.op == CMD_ADD) begin
+    c.match = 1'b0;
+    c.tif = TIF_REST;
+    c.post_only = 1'b0;
+  end
   if (next_random(use_mass ? 60 : 200) == 0) begin
     c = blank_cmd();
     c.op = (next_random(2) != 0) ? CMD_END : (use_mass ? CMD_MASS_CANCEL : CMD_UNCROSS);
@@ -519,14 +759,20 @@ function automatic lane_cmd_t random_cmd();
     c.kill = next_random(4) == 0;
     c.mass_target = SESSION_W'(c.mass_scope ? next_random(3) : 1 + next_random(6));
     c.client_id = CLIENT_ID_W'(next_random(32'hFFFF_FFFF));
+    if (c.op == CMD_UNCROSS) begin
+      c = uncross_cmd(instr, BASE_PRICE * (instr + 1) + next_random(256));
+      in_call[instr] = 0;
+    end
   end
   return c;
 endfunction
 
 task automatic run_random(int count, int unsigned seed);
   rng = seed | 1;
+  foreach (in_call[i]) in_call[i] = 0;
+  walk_queue.delete();
   if (use_prefill) prefill_store();
-  for (int i = 0; i < count; i++) begin
+  for (int i = 0; i < count || walk_queue.size() != 0; i++) begin
     // Generate against the model state after every earlier command
     while (pending.size() != 0) @(posedge clk);
     pending.push_back(random_cmd());
@@ -589,6 +835,7 @@ task automatic test_random();
   use_post_only   = $test$plusargs("POSTONLY");
   use_mass        = $test$plusargs("MASS");
   use_prefill     = $test$plusargs("PREFILL");
+  use_uncross     = $test$plusargs("UNCROSS");
   seed            = $urandom;
 
   // Zero spacing, no backpressure
@@ -831,6 +1078,163 @@ task automatic test_perf();
 endtask
 
 // ==========================================================================
+// Uncross cycle count
+// ==========================================================================
+
+longint uncross_take;
+longint uncross_result;
+longint uncross_start;
+longint uncross_side_end;
+longint uncross_done;
+longint uncross_fills[$];
+
+always @(posedge clk) begin
+  if (measuring && u_dut.u_matcher.in_valid && u_dut.u_matcher.in_ready &&
+      (u_dut.u_matcher.in_cmd.op == CMD_UNCROSS))
+    uncross_take = cycle;
+  if (measuring && u_dut.u_matcher.u_uncross.result_valid) uncross_result = cycle;
+  if (measuring && u_dut.u_matcher.u_uncross.search_start) uncross_start = cycle;
+  if (measuring && u_dut.u_matcher.u_uncross.side_end && u_dut.u_matcher.u_uncross.quad_ready)
+    uncross_side_end = cycle;
+  if (measuring && u_dut.u_matcher.uncross.done) uncross_done = cycle;
+  if (measuring && u_dut.u_matcher.uncross.emit && u_dut.u_matcher.uncross.evt.kind == EVT_FILL)
+    uncross_fills.push_back(cycle);
+end
+
+// Occupied quads of the two passes, from the reference book
+function automatic void count_quads(int unsigned instr, output int offer, output int either);
+  offer = 0;
+  either = 0;
+  for (int q = 0; q < 64; q++) begin
+    bit has_offer = 0;
+    bit has_bid = 0;
+    for (int l = 4 * q; l < 4 * q + 4; l++) begin
+      has_offer |= model.level_exists(instr, SIDE_SELL, l);
+      has_bid |= model.level_exists(instr, SIDE_BUY, l);
+    end
+    offer += has_offer;
+    either += has_offer || has_bid;
+  end
+endfunction
+
+// One uncross of instrument 0, measured. Returns the cycles from the
+// command to the next command and checks the search part exactly.
+task automatic measure_uncross(string name, int interval);
+  int offer;
+  int either;
+  int search;
+  int total;
+  int worst = 0;
+  count_quads(0, offer, either);
+  uncross_fills.delete();
+  measuring = 1;
+  run(uncross_cmd(0, BASE_PRICE + 100));
+  measuring = 0;
+  search = int'(uncross_result - uncross_take);
+  total = int'(uncross_done - uncross_take);
+  for (int i = 1; i < uncross_fills.size(); i++) begin
+    if (uncross_fills[i] - uncross_fills[i-1] > worst)
+      worst = int'(uncross_fills[i] - uncross_fills[i-1]);
+  end
+  $display("uncross %-28s quads %0d+%0d, start %0d, last side end %0d, result after %0d (formula %0d), %0d fills every %0d, %0d cycles in all",
+           name, offer, either, uncross_start - uncross_take, uncross_side_end - uncross_take,
+           search, offer + either + 27, uncross_fills.size(), worst, total);
+  if (search != offer + either + 27) begin
+    $error("%s: result %0d cycles after the command, formula gives %0d", name, search,
+           offer + either + 27);
+    errors++;
+  end
+  if (uncross_fills.size() == 0 && total != offer + either + 30) begin
+    $error("%s: %0d cycles without a cross, formula gives %0d", name, total, offer + either + 30);
+    errors++;
+  end
+  if (uncross_fills.size() != 0 && total > offer + either + 34 + 9 * uncross_fills.size()) begin
+    $error("%s: %0d cycles for %0d fills, above the bound", name, total, uncross_fills.size());
+    errors++;
+  end
+  if (interval != 0 && (worst != interval || uncross_fills.size() < 2)) begin
+    $error("%s: fills every %0d cycles, expected %0d", name, worst, interval);
+    errors++;
+  end
+endtask
+
+task automatic test_uncross_perf();
+  // No cross, empty and full band
+  measure_uncross("empty book", 0);
+  run(call_add(0, SIDE_BUY, 100, 10, 1));
+  run(call_add(0, SIDE_SELL, 110, 10, 2));
+  measure_uncross("no cross", 0);
+  clear_instrument(0);
+  for (int l = 0; l < 128; l++) send(call_add(0, SIDE_BUY, l, 1, 1));
+  for (int l = 128; l < 256; l++) send(call_add(0, SIDE_SELL, l, 1, 2));
+  drain();
+  measure_uncross("no cross, 256 levels", 0);
+  clear_instrument(0);
+
+  // One head leaves a level that keeps orders
+  for (int i = 0; i < 20; i++) send(call_add(0, SIDE_BUY, 120, 2, 1 + i % 3));
+  send(call_add(0, SIDE_SELL, 110, 1000, 5));
+  drain();
+  measure_uncross("heads of one level", 2);
+  clear_instrument(0);
+
+  // One head a level, each fill empties its level
+  for (int i = 0; i < 20; i++) send(call_add(0, SIDE_BUY, 200 - 3 * i, 2, 1));
+  send(call_add(0, SIDE_SELL, 100, 1000, 5));
+  drain();
+  measure_uncross("one order a level", 5);
+  clear_instrument(0);
+
+  // Equal orders, both heads leave
+  for (int i = 0; i < 20; i++) begin
+    send(call_add(0, SIDE_BUY, 120, 3, 1));
+    send(call_add(0, SIDE_SELL, 110, 3, 2));
+  end
+  drain();
+  measure_uncross("equal orders", 4);
+  clear_instrument(0);
+
+  // Icebergs alone at their level, and behind other orders
+  send(call_add(0, SIDE_BUY, 120, 40, 1, 2));
+  send(call_add(0, SIDE_SELL, 110, 1000, 5));
+  drain();
+  measure_uncross("iceberg alone", 3);
+  clear_instrument(0);
+  send(call_add(0, SIDE_BUY, 120, 40, 1, 2));
+  send(call_add(0, SIDE_BUY, 120, 40, 2, 2));
+  send(call_add(0, SIDE_SELL, 110, 1000, 5));
+  drain();
+  measure_uncross("icebergs behind others", 5);
+  clear_instrument(0);
+
+  // One order a level on both sides, each fill empties both levels
+  for (int i = 0; i < 20; i++) begin
+    send(call_add(0, SIDE_BUY, 200 - 3 * i, 2, 1));
+    send(call_add(0, SIDE_SELL, 100 + 3 * i, 2, 2));
+  end
+  drain();
+  measure_uncross("both levels empty", 7);
+  clear_instrument(0);
+
+  // Icebergs behind others on both sides, both move at every fill
+  for (int i = 0; i < 2; i++) begin
+    send(call_add(0, SIDE_BUY, 120, 40, 1 + i, 1));
+    send(call_add(0, SIDE_SELL, 110, 40, 3 + i, 1));
+  end
+  drain();
+  measure_uncross("icebergs move on both sides", 9);
+  clear_instrument(0);
+
+  // Orders on every level of both sides, crossed everywhere
+  for (int l = 0; l < 128; l++) begin
+    send(call_add(0, SIDE_BUY, l, 1 + l % 4, 1));
+    send(call_add(0, SIDE_SELL, l, 1 + (l + 2) % 4, 2));
+  end
+  drain();
+  measure_uncross("crossed on 128 levels", 0);
+endtask
+
+// ==========================================================================
 // Test selection
 // ==========================================================================
 
@@ -855,6 +1259,10 @@ initial begin
     "reset":   test_reset();
     "random":  test_random();
     "perf":    test_perf();
+    "uncross": test_uncross();
+    "uncross_exhaust": test_uncross_exhaust();
+    "uncross_walk": test_uncross_walk();
+    "uncross_perf": test_uncross_perf();
     default: begin
       $error("unknown test %s", name);
       errors++;
