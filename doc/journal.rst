@@ -51,19 +51,21 @@ reach software through the JRN registers of the register block.
 
 .. table:: Settings and status
 
-   ==================== ====== ==============================================
-   Field                Dir    Meaning
-   ==================== ====== ==============================================
-   ``jrn_base``         in     Ring base, byte address, bits [11:0] ignored
-   ``jrn_pages_log2``   in     Ring size is 2^value pages (0 to 31)
-   ``jrn_idle_flush``   in     Idle cycles before a partial group is flushed
-   ``jrn_consumer``     in     Records read by software, never decreasing
-   ``jrn_retry``        in     One-cycle pulse, reissue every failed burst
-   ``jrn_committed``    out    Records covered by the OKAY run (see Committed pointer)
-   ``jrn_error``        out    Set while any burst is marked failed
-   ``jrn_failed``       out    Number of marked bursts, 0 to 8
-   ``jrn_idle``         out    No record buffered and no burst outstanding
-   ==================== ====== ==============================================
+   ======================= ====== =======================================================
+   Field                   Dir    Meaning
+   ======================= ====== =======================================================
+   ``jrn_base``            in     Ring base, byte address, bits [11:0] ignored
+   ``jrn_pages_log2``      in     Ring size is 2^value pages (0 to 31)
+   ``jrn_idle_flush``      in     Idle cycles before a partial group is flushed
+   ``jrn_consumer``        in     Records read by software, never decreasing
+   ``jrn_consumer_load``   in     Take ``jrn_consumer`` (see Consumer limit)
+   ``jrn_retry``           in     One-cycle pulse, reissue every failed burst
+   ``journal_enable``      in     ACTIVITY[0], see Activity enable
+   ``jrn_committed``       out    Records covered by the OKAY run (see Committed pointer)
+   ``jrn_error``           out    Set while any burst is marked failed
+   ``jrn_failed``          out    Number of marked bursts, 0 to 8
+   ``jrn_idle``            out    No record buffered and no burst outstanding
+   ======================= ====== =======================================================
 
 ``cfg.run`` does not affect the unit.
 
@@ -176,6 +178,14 @@ record more than 128 records past the committed pointer. A new consumer value
 takes effect about six cycles after it appears, which only delays formation.
 The value must never decrease, except through reset.
 
+The writer takes ``jrn_consumer`` only in a cycle in which
+``jrn_consumer_load`` is set, and after reset. The register block sets the
+flag with each write of JRN_CONSUMER_HI and holds it until a cycle in which
+the writer's clock runs, so a value written while the clock is stopped is
+taken when it starts again. A load that follows a change of value would
+be no enable to synthesis, and the 64 flops of the copy would be clocked in
+every cycle.
+
 Errors and retry
 ================
 
@@ -204,6 +214,27 @@ The following table gives the status seen by software.
    Retry in flight               1         bursts marked      held
    Every retried burst OKAY      0         0                  issued
    ============================= ========= ================== ===============
+
+Activity enable
+===============
+
+``journal_enable`` low drops ``journal_ready`` in the same cycle, so no
+record is taken and the sequencer stalls. The writer goes on until every
+buffered record is committed, with bursts, responses and retries as usual,
+and then stops its clock through an ``hsm_clock_gate``. Every register and
+the buffer RAM then hold, with the RAM deselected. The gate opens again in
+the cycle after the enable rises, and intake resumes with the next record
+index, so nothing is lost or reordered. Ring settings and the consumer
+value that change while the clock is stopped are taken once it runs. The
+gate is open while ``rst_n`` is low, so reset works whatever the enable.
+
+While the writer is enabled and idle, its registers hold through clock
+gates that synthesis builds from their enables. The narrow pointers that
+move with the address channel load in the same register as the address,
+so they share its gate. In the heartbeat test of ``make activity`` 19
+flops of the writer are still clocked in every cycle: eight one-bit flags,
+the eight failed marks and three bits of the response pointer, which
+synthesis builds without a gate.
 
 Reset
 =====
@@ -278,6 +309,12 @@ The following table lists the tests.
                                 setting 0
    ``journal_reset_*``          Three resets with bursts in flight, a message
                                 in the first cycle after each
+   ``journal_disable_*``        The enable cleared 12 times at random points of
+                                a 6,000-record stream with bursts in flight.
+                                No record is taken while it is low, and once
+                                the journal is idle there is no clock edge,
+                                no AXI valid and no RAM select for 200 cycles.
+                                The ring is then compared as in every test
    ============================ ===============================================
 
 The bound checker ``hsm_journal_chk`` asserts in every simulation: valids and

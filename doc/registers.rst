@@ -11,10 +11,13 @@ gives indirect windows into the 16 session tables and the instrument table,
 and counts engine events in 64-bit counters. The register header
 ``sw/hsm_regs.h`` gives every offset, field mask and reset value below.
 
-A transfer is decoded in its setup phase, and its write takes effect at the
-end of that cycle. PREADY is high in the first access cycle for every
-transfer except a table command (SESS_CMD or INSTR_CMD of 1 or 2), which
-holds PREADY low until the table has acknowledged. PREADY is low during
+A write below 0x200 is decoded in its setup phase, takes effect at the end
+of that cycle and completes in the first access cycle. Every other transfer
+registers its address in the setup phase, picks its read value or its
+decode in the first access cycle and completes in the second, so it takes
+exactly one wait state. The wait state keeps the read mux of 98 64-bit
+values off the APB inputs. A table command (SESS_CMD or INSTR_CMD of 1 or
+2) holds PREADY low until the table has acknowledged. PREADY is low during
 reset. PPROT is ignored. Writes honour PSTRB per byte. Unused bits read as
 zero and ignore writes.
 
@@ -40,7 +43,8 @@ The register map, with offsets, fields, access and reset values, is given
 in the Hongshui-ME Interface specification, section "Registers", and in
 ``sw/hsm_regs.h``. STATUS reads 1 once every unit reports idle after
 reset. NEXT_SEQ, JRN_COMMIT and JRN_STATUS show unit status and read 0
-after reset because the units reset their own values.
+after reset because the units reset their own values. STATUS.JRN_IDLE is
+set while the journal holds no record, buffered or in flight.
 
 3 Settings
 ==========
@@ -59,17 +63,73 @@ cycle. The following table gives them.
    jrn_retry        Write to JRN_RETRY with bit 0 set and PSTRB[0] high
    ================ =========================================================
 
+A write to JRN_CONSUMER_HI sets ``jrn_consumer_load`` in the cycle after
+the write, together with the new ``jrn_consumer``. The flag stays set until
+a cycle in which the journal clock runs, which is while ACTIVITY[0] is set
+or STATUS.JRN_IDLE is clear, and the journal takes the value in that cycle.
+A value written while the journal sleeps is therefore taken when it wakes.
+
 A write to KILL_SESSION raises ``kill_req`` for the port in bits 11:8 of the
 session and sets ``kill_session``. The request stays high until that port
 raises its ``kill_ack``. Only one kill is pending at a time. The ingress
 units do not inject the kill yet, so a second KILL_SESSION write fails with
 PSLVERR until they do.
 
-LANE_ENABLE must change only while the engine is stopped, because the
-router leaves a disabled lane out of every broadcast. The block does not
-enforce this.
+4 Activity Enables
+==================
 
-4 Table Windows
+PORT_ENABLE, LANE_ENABLE and the three bits of ACTIVITY drive
+``hsm_cfg_if`` directly. A port is stopped by its ingress unit, as the
+ingress specification describes. The other units are stopped at the top
+level and in the journal writer as the following table gives.
+
+.. table:: Disabled units
+
+   ===================== ==================================================
+   Enable                Disabled unit
+   ===================== ==================================================
+   LANE_ENABLE[l]        The lane sees no command valid and offers no
+                         event, and its clock stops, with its RAMs.
+   ACTIVITY[0] journal   ``journal_ready`` falls at once, so the sequencer
+                         stalls. The writer finishes every burst it holds,
+                         retries included, and then its clock stops.
+   ACTIVITY[1] reports   RPT_TVALID and the merger's report ready are held
+                         low, so the merger stalls.
+   ACTIVITY[2] market    MD_TVALID and the merger's market-data ready are
+   data                  held low, so the merger stalls.
+   ===================== ==================================================
+
+Each clock is stopped by an ``hsm_clock_gate``, a latch-based gate model
+that stands for the library cell. The gate is open while ``rst_n`` is low,
+so a disabled unit still takes the synchronous reset. A lane clock also
+runs in the cycle of an instrument table write to that lane and the cycle
+after it, because the lane writes its table copy one cycle after the
+request. A beat that a channel already offers stays offered until it is
+taken, even after its enable clears, so a stream never withdraws TVALID.
+
+The following table gives the rule for changing each enable.
+
+.. table:: Changing an enable
+
+   ============== ===========================================================
+   Enable         Rule
+   ============== ===========================================================
+   PORT_ENABLE    Any time, with the effect given in the ingress section of
+                  the specification.
+   LANE_ENABLE    Only while the engine is stopped (STATUS.IDLE), because
+                  the router leaves a disabled lane out of every broadcast.
+                  The block does not enforce this.
+   ACTIVITY       Set at any time, which is how a run stalled at a disabled
+                  unit resumes. Cleared only while the engine is stopped.
+                  Clearing a bit at another time also loses nothing,
+                  because the journal drains first and an offered beat
+                  stays offered, but the stall then falls at no defined
+                  message.
+   ============== ===========================================================
+
+A disabled unit loses nothing and stalls the engine behind it.
+
+5 Table Windows
 ===============
 
 A session table command uses SESS_INDEX to pick the port (bits 11:8) and
@@ -107,27 +167,76 @@ words.
    Instrument   76            INSTR_INFO[12] configured
    ============ ============= ===========================================
 
-5 64-Bit Values
-===============
+6 Counters and 64-Bit Values
+============================
 
 NEXT_SEQ, JRN_COMMIT and the counters are read as LO then HI. Reading LO
 latches the HI half of the same pair, and a later read of that HI returns
-the latched half, so the two reads give one consistent value. A HI read of
-any other pair returns its current high half. Each counter counts its low
-half in one 32-bit adder, and the high half takes an increment prepared
-in advance when the low half wraps, so a pair read at the moment of a wrap
-is exact. Each ``hsm_stat_if`` event is registered before it is counted,
-so a read in the setup phase of cycle s returns the events of the cycles
-before s - 1.
+the latched half, so the two reads give one consistent value. One latch
+serves every pair, so a HI read of any other pair than the last LO read
+returns its current high half. Each counter counts its low half in one
+32-bit adder, and the high half takes an increment prepared in advance
+when the low half wraps, so a pair read at the moment of a wrap is exact.
+Each event is registered before it is counted, and a read takes its value
+in its wait state, so a read whose setup phase is in cycle s returns the
+events of the cycles before s. Every counter is cleared by ``rst_n``.
 
-6 Verification
+The event registers of all counters load under one enable, which is set
+while any event is present or registered, so they share one clock gate that
+stays shut while no event is pending. Each counter has an ``hsm_clock_gate``
+of its own, opened by its registered event and by reset, so its 97 flops
+are clocked only on the cycles in which it counts. Synthesis would
+otherwise turn the conditional increment into toggle flops with one enable
+a bit, which it leaves without a clock gate. The prepared increment of the
+high half is therefore refreshed at the first step after a wrap rather
+than in the cycle after it.
+
+In the heartbeat test of ``make activity`` (one-lane netlist, 512 cycles,
+no events) no counter or event flop of the block is clocked. The 14 flops
+of the block that are clocked in every cycle are one-bit flags of the
+transfer control, the table requests, the pulses and CTRL.RUN, because
+synthesis gives a register of one bit no clock gate.
+
+The following table gives the source of each port and lane counter. The
+lane events are counted at the top level when the merger takes them from
+the lane.
+
+.. table:: Counter sources
+
+   ============== ============================================================
+   Counter        Source
+   ============== ============================================================
+   ACCEPTED       ``queued_accepted`` of the port, one a message queued
+   REJECTED       ``queued_rejected`` of the port
+   THROTTLED      ``queued_throttled`` of the port
+   LATE           Sequencer ``late`` with ``late_port`` equal to the port
+   ADDS           Lane event EVT_ACK taken by the merger
+   CANCELS        Lane event EVT_CANCELLED taken by the merger
+   FILLS          Lane event EVT_FILL taken by the merger
+   UNCROSSES      Lane event EVT_AUCTION taken by the merger
+   RESTING        Order store occupancy, registered
+   FREE_SLOTS     ``LANE_SLOTS`` less the registered occupancy
+   ============== ============================================================
+
+The order store counts a slot from its allocation to its release. An add
+that has taken a slot is therefore counted in RESTING from its
+acknowledgment until it rests or its slot is freed, and when the lane is
+idle RESTING equals the orders in the book. The counters of a lane that
+the build does not have are not built and read 0.
+
+7 Verification
 ==============
 
 The unit testbench (``dv/unit/csr``) drives APB transfers with random gaps
 and strobes against a register model written from the map above, and
 answers the table requests with models that acknowledge after 0 to 6
-cycles. A bound checker (``hsm_csr_chk``) asserts PREADY low after a reset
-cycle, PREADY only in an access phase, held table requests, one kill
+cycles. Its counter model counts the events it drives with the lag given
+in section 6, and checks every LO and HI read against the values of the
+cycle in which the read takes its value and the latch rule. The testbench
+also runs as a one-lane build (``tb_csr_one_lane``) to check that the lanes
+the build does not have read 0. A bound checker (``hsm_csr_chk``) asserts
+PREADY low after a reset cycle, PREADY only in an access phase, a read
+answered after exactly one wait state, held table requests, one kill
 request at a time and single-cycle pulses. The following table gives the
 tests.
 
@@ -138,18 +247,56 @@ tests.
    ============== ==================================================================
    csr_regs       Reset value of every register, 400 random writes with strobes and
                   read-back, every setting output, STATUS and the stopped condition,
-                  seq_base_load and jrn_retry pulses, 300 unmapped or unaligned
-                  accesses, kill requests
+                  seq_base_load and jrn_retry pulses, the consumer load held while
+                  the journal sleeps and taken once when it wakes, 300 unmapped or
+                  unaligned accesses, kill requests
    csr_tables     300 session and 200 instrument window commands with random
                   acknowledge delays, refused instrument writes while running or not
                   idle, unknown commands
-   csr_counters   Random events on every counter with LO and HI reads, counters
-                  preloaded near a wrap of the low half, reads at every distance
-                  from a wrap
-   csr_reset      Reset during a table command 20 times, then an access in the first
-                  cycle after reset and a full read-back of the reset values
+   csr_counters   Random events on every engine, port and lane counter and random
+                  RESTING values, 1,500 LO then HI reads, 300 interleaved pairs, a
+                  LO read of one kind of pair between the LO and HI of another,
+                  counters preloaded near a wrap of the low half, reads at every
+                  distance from a wrap
+   csr_reset      Reset during a table command 20 times with events counting, then
+                  in the first cycle after reset a setting read, a setting write, a
+                  KILL_SESSION write or a port counter read, and a full read-back of
+                  the reset values
    ============== ==================================================================
 
-All tests pass on seeds 1 to 3, with no wait state on any transfer but the
-table commands. The counter preload writes the counter flops from the
-testbench, because a real wrap takes 2^32 events.
+The tests ``csr_regs``, ``csr_regs_seed2``, ``csr_tables``, ``csr_counters``,
+``csr_counters_seed2``, ``csr_reset``, ``csr_regs_one_lane`` and
+``csr_counters_one_lane`` pass (``make test T='csr_*'``). Every transfer
+takes the wait states given in section 1 exactly. The counter preload writes
+the counter flops from the testbench, because a real wrap takes 2^32
+events. No committed test changes an enable at the top level. A hand run
+of the top-level random matching test on one and four lanes, with ACTIVITY
+cleared to a random value and set again 60 times during 3,000 messages,
+passed its scoreboard.
+
+The block was synthesized alone by hand, outside any make target, with the
+command that ``make synth`` uses for the ``hsm_csr`` unit (synthesis script,
+slow corner, ``syn/hsm_unit.sdc``, 1,667 ps clock). The following table
+gives the result with the counter gates and the shared event enable.
+
+.. table:: Synthesis of hsm_csr alone
+
+   ========================= ===================
+   Figure                    Value
+   ========================= ===================
+   Cells                     45,422
+   Registers                 9,462
+   Area                      6,106.8 um2
+   Worst slack, ideal clock  -123 ps
+   Slack, layout estimate    +4 ps
+   ========================= ===================
+
+The layout estimate meets the clock. The ideal-clock figure takes wires by
+fan-out alone before any buffering, and its worst path runs from the staged
+address through the select tree of the read mux, whose nets fan out to up
+to 79 pins. Synthesis trades spare time for area, so the layout estimate
+stays close to zero once the clock is met. An earlier run, before the
+counter gates, gave 45,218 cells, +66 ps with an ideal clock and +4 ps by
+the layout estimate, and one before the counter groups and the wait state
+gave a worst slack of -57 ps with an ideal clock, on a path from PADDR
+through the read mux.

@@ -15,3 +15,4 @@ rtl/lib/hsm_ram_1r1w.sv
 rtl/lib/hsm_fifo_flop.sv
 rtl/lib/hsm_fifo_ram.sv
 rtl/lib/hsm_count64.sv
+rtl/lib/hsm_clock_gate.sv

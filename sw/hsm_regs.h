@@ -18,6 +18,7 @@
 #define HSM_LANE_ENABLE                0x010u
 #define HSM_HOLD_WINDOW                0x014u
 #define HSM_MAX_QUANTITY               0x018u
+#define HSM_ACTIVITY                   0x01Cu
 #define HSM_SEQ_BASE_LO                0x020u
 #define HSM_SEQ_BASE_HI                0x024u
 #define HSM_NEXT_SEQ_LO                0x028u
@@ -57,6 +58,25 @@
 #define HSM_CNT_MD_UPDATES             0x138u
 #define HSM_CNT_HI                     0x004u
 
+/* Port counters at HSM_PORT_CNT(p) + counter, lane counters likewise */
+#define HSM_PORT_CNT_BASE              0x200u
+#define HSM_PORT_CNT_STRIDE            0x020u
+#define HSM_PORT_CNT(p)                (HSM_PORT_CNT_BASE + HSM_PORT_CNT_STRIDE * (p))
+#define HSM_PORT_ACCEPTED              0x000u
+#define HSM_PORT_REJECTED              0x008u
+#define HSM_PORT_THROTTLED             0x010u
+#define HSM_PORT_LATE                  0x018u
+
+#define HSM_LANE_CNT_BASE              0x400u
+#define HSM_LANE_CNT_STRIDE            0x040u
+#define HSM_LANE_CNT(l)                (HSM_LANE_CNT_BASE + HSM_LANE_CNT_STRIDE * (l))
+#define HSM_LANE_ADDS                  0x000u
+#define HSM_LANE_CANCELS               0x008u
+#define HSM_LANE_FILLS                 0x010u
+#define HSM_LANE_UNCROSSES             0x018u
+#define HSM_LANE_RESTING               0x020u
+#define HSM_LANE_FREE_SLOTS            0x028u
+
 /* ============================================================================
  * Fields
  * ============================================================================
@@ -68,11 +88,16 @@
 
 #define HSM_STATUS_IDLE                0x00000001u
 #define HSM_STATUS_JRN_ERROR           0x00000002u
+#define HSM_STATUS_JRN_IDLE            0x00000004u
 
 #define HSM_PORT_ENABLE_MASK           0x0000FFFFu
 #define HSM_LANE_ENABLE_MASK           0x0000000Fu
 #define HSM_HOLD_WINDOW_MASK           0x00001FFFu
 #define HSM_MAX_QUANTITY_MASK          0x0000FFFFu
+
+#define HSM_ACTIVITY_JOURNAL           0x00000001u
+#define HSM_ACTIVITY_REPORT            0x00000002u
+#define HSM_ACTIVITY_MARKET_DATA       0x00000004u
 
 #define HSM_JRN_BASE_LO_MASK           0xFFFFF000u
 #define HSM_JRN_BASE_HI_MASK           0x0000FFFFu
@@ -97,11 +122,15 @@
 #define HSM_SESS_FIRM_MASK             0x00000FFFu
 #define HSM_SESS_PRIV_CONTROL          0x00001000u
 #define HSM_SESS_PRIV_FIRM             0x00002000u
-#define HSM_SESS_REFILL_NS_SHIFT       16u
-#define HSM_SESS_REFILL_NS_MASK        0xFFFF0000u
-#define HSM_SESS_BURST_MASK            0x0000FFFFu
-#define HSM_SESS_TOKENS_SHIFT          16u
-#define HSM_SESS_TOKENS_MASK           0xFFFF0000u
+
+/* Throttle interval bits 15:0 in SESS_DATA0, 19:16 in SESS_DATA1 */
+#define HSM_SESS_INTERVAL_LO_SHIFT     16u
+#define HSM_SESS_INTERVAL_LO_MASK      0xFFFF0000u
+#define HSM_SESS_INTERVAL_HI_MASK      0x0000000Fu
+
+/* Throttle depth in SESS_DATA1, tat in SESS_DATA2 (low) and SESS_DATA3 */
+#define HSM_SESS_DEPTH_SHIFT           4u
+#define HSM_SESS_DEPTH_MASK            0xFFFFFFF0u
 
 #define HSM_INSTR_INDEX_MASK           0x000003FFu
 #define HSM_INSTR_INFO_LANE_MASK       0x00000003u
@@ -122,11 +151,12 @@
 #define HSM_CMD_WRITE                  2u
 
 /* ============================================================================
- * Reset values (all others are 0)
+ * Reset values (all others are 0, and FREE_SLOTS reads the lane size)
  * ============================================================================
  */
 
 #define HSM_MAX_QUANTITY_RESET         0x0000FFFFu
+#define HSM_ACTIVITY_RESET             0x00000007u
 #define HSM_JRN_IDLE_FLUSH_RESET       0x00000040u
 
 #endif /* HSM_REGS_H */

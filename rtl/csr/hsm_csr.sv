@@ -5,7 +5,8 @@
 module hsm_csr
   import hsm_pkg::*;
 #(
-    parameter int NUM_LANES = FULL_LANES
+    parameter int NUM_LANES  = FULL_LANES,
+    parameter int LANE_SLOTS = FULL_LANE_SLOTS
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -27,6 +28,7 @@ module hsm_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_LANE_ENABLE = 12'h010;
   localparam logic [APB_ADDR_W-1:0] ADDR_HOLD_WINDOW = 12'h014;
   localparam logic [APB_ADDR_W-1:0] ADDR_MAX_QUANTITY = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVITY = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_BASE_LO = 12'h020;
   localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_BASE_HI = 12'h024;
   localparam logic [APB_ADDR_W-1:0] ADDR_NEXT_SEQ_LO = 12'h028;
@@ -56,6 +58,8 @@ module hsm_csr
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4853_4D45;
   localparam logic [QTY_W-1:0] MAX_QUANTITY_RESET = 16'hFFFF;
+  localparam int ACTIVITY_W = 3;
+  localparam logic [ACTIVITY_W-1:0] ACTIVITY_RESET = 3'b111;
 
   // Table commands
   localparam logic [1:0] CMD_READ = 2'd1;
@@ -78,6 +82,19 @@ module hsm_csr
   localparam int INFO_W = 13;
   localparam logic [MAX_LANES-1:0] LANES_PRESENT = MAX_LANES'((1 << NUM_LANES) - 1);
 
+  // Port and lane counter groups at 0x200 and above
+  localparam int PORT_VALUES = 4;
+  localparam int LANE_COUNTERS = 4;
+  localparam int LANE_VALUES = 6;
+  localparam int LANE_ENTRIES = 8;
+  localparam int LANE_RESTING = 4;
+  localparam int LANE_FREE = 5;
+  localparam int PORT_EVENTS = NUM_PORTS * PORT_VALUES;
+  localparam int LANE_EVENTS = NUM_LANES * LANE_COUNTERS;
+  localparam int RESTING_W = $clog2(MAX_LANE_SLOTS + 1);
+  localparam logic [2:0] GROUP_PORTS = 3'b001;
+  localparam logic [3:0] GROUP_LANES = 4'b0100;
+
   // ==========================================================================
   // Declarations
   // ==========================================================================
@@ -91,7 +108,14 @@ module hsm_csr
   logic [      APB_DATA_W-1:0] write_mask;
   logic                        do_write;
   logic                        do_read;
-  logic                        mapped;
+  logic                        group_hit;
+  logic                        stage_start;
+  logic                        stage_q;
+  logic                        stage_write_q;
+  logic [      APB_ADDR_W-1:0] stage_addr_q;
+  logic                        stage_group;
+  logic                        stage_mapped;
+  logic                        write_mapped;
   logic [      APB_DATA_W-1:0] read_value;
   logic [      APB_DATA_W-1:0] write_image;
   logic                        refuse;
@@ -103,6 +127,7 @@ module hsm_csr
   logic [       MAX_LANES-1:0] lane_enable_q;
   logic [          HOLD_W-1:0] hold_window_q;
   logic [           QTY_W-1:0] max_quantity_q;
+  logic [      ACTIVITY_W-1:0] activity_q;
   logic [      APB_DATA_W-1:0] seq_base_lo_q;
   logic [      APB_DATA_W-1:0] seq_base_hi_q;
   logic                        seq_base_load_q;
@@ -113,7 +138,10 @@ module hsm_csr
   logic [      APB_DATA_W-1:0] jrn_consumer_lo_q;
   logic [           SEQ_W-1:0] jrn_consumer_q;
   logic                        jrn_retry_q;
+  logic                        consumer_load_q;
+  logic                        kill_write;
   logic [       NUM_PORTS-1:0] kill_req_q;
+  logic [       NUM_PORTS-1:0] kill_req_next;
   logic [       SESSION_W-1:0] kill_session_q;
 
   // Table windows
@@ -138,6 +166,7 @@ module hsm_csr
   // Counters and latched halves
   logic [    NUM_COUNTERS-1:0] count_event;
   logic [    NUM_COUNTERS-1:0] count_event_q;
+  logic                        event_any;
   logic [      APB_DATA_W-1:0] count_lo          [NUM_COUNTERS];
   logic [      APB_DATA_W-1:0] count_hi          [NUM_COUNTERS];
   logic [      APB_DATA_W-1:0] pair_lo           [  PAIR_SLOTS];
@@ -145,20 +174,36 @@ module hsm_csr
   logic                        pair_hit;
   logic                        pair_high;
   logic [          PAIR_W-1:0] pair_index;
-  logic [      APB_DATA_W-1:0] pair_hi_now;
+  logic [    2*APB_DATA_W-1:0] pair_value;
+  logic                        low_read;
   logic [      APB_DATA_W-1:0] hi_latch_q;
-  logic [          PAIR_W-1:0] latch_pair_q;
+  logic [      APB_ADDR_W-4:0] latch_pair_q;
   logic                        latch_valid_q;
+
+  // Port and lane counter groups
+  logic                        group_mapped;
+  logic [    2*APB_DATA_W-1:0] group_value;
+  logic [                63:0] port_value        [   NUM_PORTS] [ PORT_VALUES];
+  logic [                63:0] lane_value        [   MAX_LANES] [LANE_ENTRIES];
+  logic [     PORT_EVENTS-1:0] port_event;
+  logic [     PORT_EVENTS-1:0] port_event_q;
+  logic [     LANE_EVENTS-1:0] lane_event;
+  logic [     LANE_EVENTS-1:0] lane_event_q;
 
   // ==========================================================================
   // Transfer control
   // ==========================================================================
 
-  // A transfer is decoded in its setup cycle and answered without wait
-  // states, except a table command, which waits for the table acknowledge.
+  // A write below the counter groups is decoded in its setup cycle and
+  // completes without a wait state, unless it is a table command, which
+  // waits for the table. Every other transfer registers its address in the
+  // setup cycle and is answered after one wait state, which keeps the read
+  // mux off the APB inputs.
   assign start = apb.psel && !ready_q && !busy_q;
   assign do_write = start && apb.pwrite;
   assign do_read = start && !apb.pwrite;
+  assign group_hit = apb.paddr[APB_ADDR_W-1:9] != '0;
+  assign stage_start = do_read || (do_write && group_hit);
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -185,7 +230,8 @@ module hsm_csr
       ((command == CMD_READ) || ((command == CMD_WRITE) && stopped));
 
   // Refused writes complete with an error and change nothing
-  assign refuse = !mapped ||
+  assign write_mapped = register_mapped(apb.paddr);
+  assign refuse = !write_mapped ||
       (do_write && (apb.paddr == ADDR_INSTR_CMD) && (command == CMD_WRITE) && !stopped) ||
       (do_write && (apb.paddr == ADDR_KILL_SESSION) && (kill_req_q != '0));
 
@@ -195,51 +241,89 @@ module hsm_csr
       ready_q   <= 1'b0;
       pslverr_q <= 1'b0;
     end else begin
-      if (start && !sess_start && !instr_start) begin
+      if (do_write && !sess_start && !instr_start && !group_hit) begin
         ready_q   <= 1'b1;
         pslverr_q <= refuse;
+      end else if (stage_q) begin
+        ready_q   <= 1'b1;
+        pslverr_q <= !stage_mapped;
       end else if (busy_q && (sess_ack_any || instr_table.ack)) begin
         ready_q   <= 1'b1;
         pslverr_q <= 1'b0;
       end else if (ready_q && apb.psel && apb.penable) begin
         ready_q <= 1'b0;
       end
-      if (sess_start || instr_start) begin
+      if (sess_start || instr_start || stage_start) begin
         busy_q <= 1'b1;
-      end else if (busy_q && (sess_ack_any || instr_table.ack)) begin
+      end else if (busy_q && (sess_ack_any || instr_table.ack || stage_q)) begin
         busy_q <= 1'b0;
       end
     end
   end
 
+  // Wait state
   always_ff @(posedge clk) begin
-    if (do_read) begin
-      prdata_q <= mapped ? read_value : '0;
-    end else if (do_write) begin
-      prdata_q <= '0;
+    if (!rst_n) begin
+      stage_q <= 1'b0;
+    end else if (stage_q || stage_start) begin
+      stage_q <= stage_start;
     end
   end
 
-  assign apb.pready = ready_q;
-  assign apb.prdata = prdata_q;
+  always_ff @(posedge clk) begin
+    if (stage_start) begin
+      stage_addr_q  <= apb.paddr;
+      stage_write_q <= apb.pwrite;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_q) begin
+      prdata_q <= (stage_mapped && !stage_write_q) ? read_value : '0;
+    end
+  end
+
+  assign apb.pready  = ready_q;
+  assign apb.prdata  = prdata_q;
   assign apb.pslverr = pslverr_q && ready_q;
 
   // ==========================================================================
   // Read decode
   // ==========================================================================
 
-  assign pair_hit = (apb.paddr[1:0] == 2'd0) &&
-      (((apb.paddr >= ADDR_COUNTERS) &&
-        (apb.paddr < ADDR_COUNTERS + APB_ADDR_W'(NUM_COUNTERS * 8))) ||
-       (apb.paddr[APB_ADDR_W-1:3] == ADDR_NEXT_SEQ_LO[APB_ADDR_W-1:3]) ||
-       (apb.paddr[APB_ADDR_W-1:3] == ADDR_JRN_COMMIT_LO[APB_ADDR_W-1:3]));
-  assign pair_high = apb.paddr[2];
+  // Engine pairs: next sequence, journal commit and the engine counters
+  function automatic logic engine_pair(logic [APB_ADDR_W-1:0] addr);
+    return (addr[1:0] == 2'd0) &&
+        (((addr >= ADDR_COUNTERS) && (addr < ADDR_COUNTERS + APB_ADDR_W'(NUM_COUNTERS * 8))) ||
+         (addr[APB_ADDR_W-1:3] == ADDR_NEXT_SEQ_LO[APB_ADDR_W-1:3]) ||
+         (addr[APB_ADDR_W-1:3] == ADDR_JRN_COMMIT_LO[APB_ADDR_W-1:3]));
+  endfunction
+
+  // Every address below the counter groups that the map holds
+  function automatic logic register_mapped(logic [APB_ADDR_W-1:0] addr);
+    case (addr)
+      ADDR_ID, ADDR_CTRL, ADDR_STATUS, ADDR_PORT_ENABLE, ADDR_LANE_ENABLE, ADDR_HOLD_WINDOW,
+      ADDR_MAX_QUANTITY, ADDR_ACTIVITY, ADDR_SEQ_BASE_LO, ADDR_SEQ_BASE_HI, ADDR_JRN_BASE_LO,
+      ADDR_JRN_BASE_HI, ADDR_JRN_PAGES_LOG2, ADDR_JRN_IDLE_FLUSH, ADDR_JRN_CONSUMER_LO,
+      ADDR_JRN_CONSUMER_HI, ADDR_JRN_STATUS, ADDR_JRN_RETRY, ADDR_KILL_SESSION, ADDR_SESS_INDEX,
+      ADDR_SESS_DATA0, ADDR_SESS_DATA1, ADDR_SESS_DATA2, ADDR_SESS_DATA3, ADDR_SESS_FLAGS,
+      ADDR_SESS_CMD, ADDR_INSTR_INDEX, ADDR_INSTR_BASE, ADDR_INSTR_REF, ADDR_INSTR_INFO,
+      ADDR_INSTR_CMD:
+      return 1'b1;
+      default: return engine_pair(addr);
+    endcase
+  endfunction
+
+  assign stage_group = stage_addr_q[APB_ADDR_W-1:9] != '0;
+  assign stage_mapped = stage_group ? group_mapped : register_mapped(stage_addr_q);
+  assign pair_hit = stage_group ? group_mapped : engine_pair(stage_addr_q);
+  assign pair_high = stage_addr_q[2];
 
   always_comb begin
-    pair_index = PAIR_W'(PAIR_COUNTER) + PAIR_W'(apb.paddr[5:3]);
-    if (apb.paddr[APB_ADDR_W-1:3] == ADDR_NEXT_SEQ_LO[APB_ADDR_W-1:3]) begin
+    pair_index = PAIR_W'(PAIR_COUNTER) + PAIR_W'(stage_addr_q[5:3]);
+    if (stage_addr_q[APB_ADDR_W-1:3] == ADDR_NEXT_SEQ_LO[APB_ADDR_W-1:3]) begin
       pair_index = PAIR_W'(PAIR_NEXT_SEQ);
-    end else if (apb.paddr[APB_ADDR_W-1:3] == ADDR_JRN_COMMIT_LO[APB_ADDR_W-1:3]) begin
+    end else if (stage_addr_q[APB_ADDR_W-1:3] == ADDR_JRN_COMMIT_LO[APB_ADDR_W-1:3]) begin
       pair_index = PAIR_W'(PAIR_JRN_COMMIT);
     end
   end
@@ -258,28 +342,44 @@ module hsm_csr
     end
   end
 
-  assign pair_hi_now = pair_hi[pair_index];
+  // Port and lane groups
+  always_comb begin
+    group_mapped = 1'b0;
+    group_value  = '0;
+    if (stage_addr_q[1:0] == 2'd0) begin
+      if (stage_addr_q[APB_ADDR_W-1:9] == GROUP_PORTS) begin
+        group_mapped = 1'b1;
+        group_value  = port_value[stage_addr_q[8:5]][stage_addr_q[4:3]];
+      end else if ((stage_addr_q[APB_ADDR_W-1:8] == GROUP_LANES) &&
+                   (stage_addr_q[5:3] < 3'(LANE_VALUES))) begin
+        group_mapped = 1'b1;
+        group_value  = lane_value[stage_addr_q[7:6]][stage_addr_q[5:3]];
+      end
+    end
+  end
+
+  assign pair_value = stage_group ? group_value : {pair_hi[pair_index], pair_lo[pair_index]};
 
   always_comb begin
-    mapped     = 1'b1;
     read_value = '0;
     if (pair_hit) begin
       if (!pair_high) begin
-        read_value = pair_lo[pair_index];
-      end else if (latch_valid_q && (latch_pair_q == pair_index)) begin
+        read_value = pair_value[APB_DATA_W-1:0];
+      end else if (latch_valid_q && (latch_pair_q == stage_addr_q[APB_ADDR_W-1:3])) begin
         read_value = hi_latch_q;
       end else begin
-        read_value = pair_hi_now;
+        read_value = pair_value[2*APB_DATA_W-1:APB_DATA_W];
       end
     end else begin
-      case (apb.paddr)
+      case (stage_addr_q)
         ADDR_ID: read_value = ID_VALUE;
         ADDR_CTRL: read_value = APB_DATA_W'(run_q);
-        ADDR_STATUS: read_value = APB_DATA_W'({cfg.jrn_error, stopped});
+        ADDR_STATUS: read_value = APB_DATA_W'({cfg.jrn_idle, cfg.jrn_error, stopped});
         ADDR_PORT_ENABLE: read_value = APB_DATA_W'(port_enable_q);
         ADDR_LANE_ENABLE: read_value = APB_DATA_W'(lane_enable_q);
         ADDR_HOLD_WINDOW: read_value = APB_DATA_W'(hold_window_q);
         ADDR_MAX_QUANTITY: read_value = APB_DATA_W'(max_quantity_q);
+        ADDR_ACTIVITY: read_value = APB_DATA_W'(activity_q);
         ADDR_SEQ_BASE_LO: read_value = seq_base_lo_q;
         ADDR_SEQ_BASE_HI: read_value = seq_base_hi_q;
         ADDR_JRN_BASE_LO: read_value = {jrn_base_lo_q, 12'd0};
@@ -299,8 +399,7 @@ module hsm_csr
         ADDR_INSTR_BASE: read_value = instr_base_q;
         ADDR_INSTR_REF: read_value = instr_ref_q;
         ADDR_INSTR_INFO: read_value = APB_DATA_W'(instr_info_q);
-        ADDR_JRN_RETRY, ADDR_KILL_SESSION, ADDR_SESS_CMD, ADDR_INSTR_CMD: read_value = '0;
-        default: mapped = 1'b0;
+        default: read_value = '0;
       endcase
     end
   end
@@ -315,6 +414,7 @@ module hsm_csr
       ADDR_LANE_ENABLE: write_image = APB_DATA_W'(lane_enable_q);
       ADDR_HOLD_WINDOW: write_image = APB_DATA_W'(hold_window_q);
       ADDR_MAX_QUANTITY: write_image = APB_DATA_W'(max_quantity_q);
+      ADDR_ACTIVITY: write_image = APB_DATA_W'(activity_q);
       ADDR_SEQ_BASE_LO: write_image = seq_base_lo_q;
       ADDR_SEQ_BASE_HI: write_image = seq_base_hi_q;
       ADDR_JRN_BASE_LO: write_image = {jrn_base_lo_q, 12'd0};
@@ -337,19 +437,21 @@ module hsm_csr
     endcase
   end
 
-  // Reading a low half latches its high half
+  // Reading a low half latches its high half, for one pair at a time
+  assign low_read = stage_q && !stage_write_q && pair_hit && !pair_high;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       latch_valid_q <= 1'b0;
-    end else if (do_read && pair_hit && !pair_high) begin
+    end else if (low_read && !latch_valid_q) begin
       latch_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (do_read && pair_hit && !pair_high) begin
-      hi_latch_q   <= pair_hi_now;
-      latch_pair_q <= pair_index;
+    if (low_read) begin
+      hi_latch_q   <= pair_value[2*APB_DATA_W-1:APB_DATA_W];
+      latch_pair_q <= stage_addr_q[APB_ADDR_W-1:3];
     end
   end
 
@@ -359,10 +461,6 @@ module hsm_csr
 
   // Of the registers, only KILL_SESSION can refuse a write at its own
   // address, so the others skip the refuse term and its full address decode.
-  logic write_ok;
-
-  assign write_ok = do_write && !refuse;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       run_q             <= 1'b0;
@@ -370,6 +468,7 @@ module hsm_csr
       lane_enable_q     <= '0;
       hold_window_q     <= '0;
       max_quantity_q    <= MAX_QUANTITY_RESET;
+      activity_q        <= ACTIVITY_RESET;
       seq_base_lo_q     <= '0;
       seq_base_hi_q     <= '0;
       jrn_base_lo_q     <= '0;
@@ -385,6 +484,7 @@ module hsm_csr
         ADDR_LANE_ENABLE:     lane_enable_q <= merged[MAX_LANES-1:0] & LANES_PRESENT;
         ADDR_HOLD_WINDOW:     hold_window_q <= merged[HOLD_W-1:0];
         ADDR_MAX_QUANTITY:    max_quantity_q <= merged[QTY_W-1:0];
+        ADDR_ACTIVITY:        activity_q <= merged[ACTIVITY_W-1:0];
         ADDR_SEQ_BASE_LO:     seq_base_lo_q <= merged;
         ADDR_SEQ_BASE_HI:     seq_base_hi_q <= merged;
         ADDR_JRN_BASE_LO:     jrn_base_lo_q <= merged[APB_DATA_W-1:12];
@@ -409,42 +509,72 @@ module hsm_csr
     end
   end
 
-  // Kill requests, one at a time, each held until its port acknowledges
+  // Consumer pointer load. It is held until a cycle in which the journal
+  // clock runs, which is the journal enable or a buffered record, so a
+  // write made while the journal sleeps is taken when it wakes.
+  logic consumer_write;
+  logic journal_awake;
+
+  assign consumer_write = do_write && (apb.paddr == ADDR_JRN_CONSUMER_HI);
+  assign journal_awake  = activity_q[0] || !cfg.jrn_idle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      consumer_load_q <= 1'b0;
+    end else if (consumer_write || (consumer_load_q && journal_awake)) begin
+      consumer_load_q <= consumer_write;
+    end
+  end
+
+  // Kill requests, one at a time, each held until its port acknowledges.
+  // The request word loads as a whole, so its flops share one clock gate.
+  // At this address the refuse term reduces to a pending request and the
+  // write image is zero, which keeps the full address decode and the write
+  // merge off the request flops.
+  logic [SESSION_W-1:0] kill_value;
+
+  assign kill_write = do_write && (apb.paddr == ADDR_KILL_SESSION) && (kill_req_q == '0);
+  assign kill_value = apb.pwdata[SESSION_W-1:0] & write_mask[SESSION_W-1:0];
+
+  always_comb begin
+    kill_req_next = kill_req_q & ~cfg.kill_ack;
+    if (kill_write) begin
+      kill_req_next[kill_value[SESSION_W-1:LOCAL_SESSION_W]] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       kill_req_q <= '0;
-    end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (write_ok && (apb.paddr == ADDR_KILL_SESSION) &&
-            (merged[SESSION_W-1:LOCAL_SESSION_W] == PORT_W'(p))) begin
-          kill_req_q[p] <= 1'b1;
-        end else if (cfg.kill_ack[p]) begin
-          kill_req_q[p] <= 1'b0;
-        end
-      end
+    end else if (kill_write || ((kill_req_q & cfg.kill_ack) != '0)) begin
+      kill_req_q <= kill_req_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (write_ok && (apb.paddr == ADDR_KILL_SESSION)) begin
-      kill_session_q <= merged[SESSION_W-1:0];
+    if (kill_write) begin
+      kill_session_q <= kill_value;
     end
   end
 
-  assign cfg.run            = run_q;
-  assign cfg.port_enable    = port_enable_q;
-  assign cfg.lane_enable    = lane_enable_q;
-  assign cfg.hold_window    = hold_window_q;
-  assign cfg.seq_base       = {seq_base_hi_q, seq_base_lo_q};
-  assign cfg.seq_base_load  = seq_base_load_q;
-  assign cfg.max_quantity   = max_quantity_q;
-  assign cfg.jrn_base       = {jrn_base_hi_q, jrn_base_lo_q, 12'd0};
-  assign cfg.jrn_pages_log2 = jrn_pages_log2_q;
-  assign cfg.jrn_idle_flush = jrn_idle_flush_q;
-  assign cfg.jrn_consumer   = jrn_consumer_q;
-  assign cfg.jrn_retry      = jrn_retry_q;
-  assign cfg.kill_req       = kill_req_q;
-  assign cfg.kill_session   = kill_session_q;
+  assign cfg.run               = run_q;
+  assign cfg.port_enable       = port_enable_q;
+  assign cfg.lane_enable       = lane_enable_q;
+  assign cfg.hold_window       = hold_window_q;
+  assign cfg.seq_base          = {seq_base_hi_q, seq_base_lo_q};
+  assign cfg.seq_base_load     = seq_base_load_q;
+  assign cfg.max_quantity      = max_quantity_q;
+  assign cfg.jrn_base          = {jrn_base_hi_q, jrn_base_lo_q, 12'd0};
+  assign cfg.jrn_pages_log2    = jrn_pages_log2_q;
+  assign cfg.jrn_idle_flush    = jrn_idle_flush_q;
+  assign cfg.jrn_consumer      = jrn_consumer_q;
+  assign cfg.jrn_consumer_load = consumer_load_q;
+  assign cfg.jrn_retry         = jrn_retry_q;
+  assign cfg.kill_req          = kill_req_q;
+  assign cfg.kill_session      = kill_session_q;
+  assign cfg.journal_enable    = activity_q[0];
+  assign cfg.report_enable     = activity_q[1];
+  assign cfg.md_enable         = activity_q[2];
 
   // ==========================================================================
   // Session table window
@@ -592,16 +722,26 @@ module hsm_csr
     stat.released
   };
 
-  // Events are registered first, so every counter starts at a register
-  for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        count_event_q[c] <= 1'b0;
-      end else if (count_event_q[c] || count_event[c]) begin
-        count_event_q[c] <= count_event[c];
-      end
-    end
+  // Events are registered first, so every counter starts at a register.
+  // Every event register shares one enable and so one clock gate, which
+  // stays shut while no event is pending. One enable a bit gets no gate.
+  assign event_any = (count_event_q != '0) || (count_event != '0)
+                  || (port_event_q != '0) || (port_event != '0)
+                  || (lane_event_q != '0) || (lane_event != '0);
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_event_q <= '0;
+      port_event_q  <= '0;
+      lane_event_q  <= '0;
+    end else if (event_any) begin
+      count_event_q <= count_event;
+      port_event_q  <= port_event;
+      lane_event_q  <= lane_event;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
     hsm_count64 u_count (
         .clk  (clk),
         .rst_n(rst_n),
@@ -610,9 +750,85 @@ module hsm_csr
     );
   end
 
+  // ==========================================================================
+  // Port counters
+  // ==========================================================================
+
+  // Accepted, rejected, throttled and late, in address order
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_count
+    assign port_event[p*PORT_VALUES+:PORT_VALUES] = {
+      stat.late && (stat.late_port == PORT_W'(p)),
+      stat.port_throttled[p],
+      stat.port_rejected[p],
+      stat.port_accepted[p]
+    };
+
+    for (genvar k = 0; k < PORT_VALUES; k++) begin : g_value
+      hsm_count64 u_count (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .step (port_event_q[p*PORT_VALUES+k]),
+          .value(port_value[p][k])
+      );
+    end
+  end
+
+  // ==========================================================================
+  // Lane counters
+  // ==========================================================================
+
+  // Adds, cancels, fills and uncrosses, then resting orders and free slots
+  for (genvar l = 0; l < MAX_LANES; l++) begin : g_lane_count
+    if (l < NUM_LANES) begin : g_present
+      logic [RESTING_W-1:0] resting_q;
+      logic [RESTING_W-1:0] free_q;
+
+      assign lane_event[l*LANE_COUNTERS+:LANE_COUNTERS] = {
+        stat.lane_uncross[l], stat.lane_fill[l], stat.lane_cancel[l], stat.lane_add[l]
+      };
+
+      for (genvar k = 0; k < LANE_COUNTERS; k++) begin : g_value
+        hsm_count64 u_count (
+            .clk  (clk),
+            .rst_n(rst_n),
+            .step (lane_event_q[l*LANE_COUNTERS+k]),
+            .value(lane_value[l][k])
+        );
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          resting_q <= '0;
+          free_q    <= RESTING_W'(LANE_SLOTS);
+        end else if (resting_q != stat.lane_resting[l]) begin
+          resting_q <= stat.lane_resting[l];
+          free_q    <= RESTING_W'(LANE_SLOTS) - stat.lane_resting[l];
+        end
+      end
+
+      assign lane_value[l][LANE_RESTING] = 64'(resting_q);
+      assign lane_value[l][LANE_FREE]    = 64'(free_q);
+
+      for (genvar k = LANE_VALUES; k < LANE_ENTRIES; k++) begin : g_unused
+        assign lane_value[l][k] = '0;
+      end
+    end else begin : g_absent
+      for (genvar k = 0; k < LANE_ENTRIES; k++) begin : g_value
+        assign lane_value[l][k] = '0;
+      end
+
+      logic unused_lane;
+      assign unused_lane = ^{
+        stat.lane_add[l],
+        stat.lane_cancel[l],
+        stat.lane_fill[l],
+        stat.lane_uncross[l],
+        stat.lane_resting[l]
+      };
+    end
+  end
+
   logic unused_inputs;
-  assign unused_inputs = ^{
-    apb.pprot, apb.penable, cfg.jrn_idle, stat.late_port, stat.reject_reason
-  };
+  assign unused_inputs = ^{apb.pprot, apb.penable, stat.reject_reason};
 
 endmodule

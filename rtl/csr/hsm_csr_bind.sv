@@ -7,6 +7,7 @@ bind hsm_csr hsm_csr_chk u_chk (
     .rst_n        (rst_n),
     .psel         (apb.psel),
     .penable      (apb.penable),
+    .pwrite       (apb.pwrite),
     .pready       (apb.pready),
     .pslverr      (apb.pslverr),
     .sess_req     (sess_req_port),

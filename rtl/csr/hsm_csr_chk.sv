@@ -9,6 +9,7 @@ module hsm_csr_chk
     input logic                 rst_n,
     input logic                 psel,
     input logic                 penable,
+    input logic                 pwrite,
     input logic                 pready,
     input logic                 pslverr,
     input logic [NUM_PORTS-1:0] sess_req,
@@ -36,6 +37,11 @@ module hsm_csr_chk
   a_ready_in_transfer :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
   else $error("PREADY outside an access phase");
+
+  a_read_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && !penable && !pwrite |=> !pready ##1 pready)
+  else $error("read not answered after exactly one wait state");
 
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr && psel && penable |-> pready)

@@ -18,9 +18,13 @@ interface hsm_cfg_if;
   logic [JRN_PAGES_LOG2_W-1:0] jrn_pages_log2;
   logic [                15:0] jrn_idle_flush;
   logic [           SEQ_W-1:0] jrn_consumer;
+  logic                        jrn_consumer_load;
   logic                        jrn_retry;
   logic [       NUM_PORTS-1:0] kill_req;
   logic [       SESSION_W-1:0] kill_session;
+  logic                        journal_enable;
+  logic                        report_enable;
+  logic                        md_enable;
 
   // Status, each field driven by one unit
   logic [       NUM_PORTS-1:0] kill_ack;
@@ -46,9 +50,13 @@ interface hsm_cfg_if;
       output jrn_pages_log2,
       output jrn_idle_flush,
       output jrn_consumer,
+      output jrn_consumer_load,
       output jrn_retry,
       output kill_req,
       output kill_session,
+      output journal_enable,
+      output report_enable,
+      output md_enable,
       input kill_ack,
       input port_idle,
       input next_seq,
@@ -87,7 +95,9 @@ interface hsm_cfg_if;
       input jrn_pages_log2,
       input jrn_idle_flush,
       input jrn_consumer,
+      input jrn_consumer_load,
       input jrn_retry,
+      input journal_enable,
       output jrn_committed,
       output jrn_error,
       output jrn_failed,

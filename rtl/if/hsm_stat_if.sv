@@ -6,19 +6,35 @@ interface hsm_stat_if;
 
   import hsm_pkg::*;
 
+  localparam int RESTING_W = $clog2(MAX_LANE_SLOTS + 1);
+
   // Sequencer
-  logic                released;
-  logic                late;
-  logic [  PORT_W-1:0] late_port;
-  logic                stall_journal;
-  logic                stall_router;
+  logic                                released;
+  logic                                late;
+  logic [   PORT_W-1:0]                late_port;
+  logic                                stall_journal;
+  logic                                stall_router;
 
   // Merger, one strobe per report or update sent
-  logic                report;
-  logic                reject;
-  logic [REASON_W-1:0] reject_reason;
-  logic                fill;
-  logic                md_update;
+  logic                                report;
+  logic                                reject;
+  logic [ REASON_W-1:0]                reject_reason;
+  logic                                fill;
+  logic                                md_update;
+
+  // Ingress, one strobe per queued message
+  logic [NUM_PORTS-1:0]                port_accepted;
+  logic [NUM_PORTS-1:0]                port_rejected;
+  logic [NUM_PORTS-1:0]                port_throttled;
+
+  // Lanes, one strobe per event taken from the lane
+  logic [MAX_LANES-1:0]                lane_add;
+  logic [MAX_LANES-1:0]                lane_cancel;
+  logic [MAX_LANES-1:0]                lane_fill;
+  logic [MAX_LANES-1:0]                lane_uncross;
+
+  // Slots taken and not yet freed
+  logic [MAX_LANES-1:0][RESTING_W-1:0] lane_resting;
 
   modport sequencer(
       output released,
@@ -40,7 +56,15 @@ interface hsm_stat_if;
       input reject,
       input reject_reason,
       input fill,
-      input md_update
+      input md_update,
+      input port_accepted,
+      input port_rejected,
+      input port_throttled,
+      input lane_add,
+      input lane_cancel,
+      input lane_fill,
+      input lane_uncross,
+      input lane_resting
   );
 
 endinterface

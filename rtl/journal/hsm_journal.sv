@@ -69,7 +69,6 @@ module hsm_journal
   logic         [          IDLE_W-1:0] idle_next;
   logic                                idle_step;
   logic                                idle_load;
-  logic         [          IDLE_W-1:0] idle_following;
   logic                                idle_reached;
   logic                                idle_reached_next;
 
@@ -131,6 +130,7 @@ module hsm_journal
   // Burst table
   entry_state_e                        entry_state         [ENTRIES];
   logic         [         ENTRIES-1:0] entry_failed;
+  logic         [         ENTRIES-1:0] failed_next;
   logic         [     PAGE_ADDR_W-1:0] entry_page          [ENTRIES];
   logic         [        BUFFER_W-1:0] entry_start         [ENTRIES];
   logic         [         GROUP_W-1:0] entry_last          [ENTRIES];
@@ -191,11 +191,29 @@ module hsm_journal
   logic         [         ENTRY_W-1:0] b_entry;
 
   // ==========================================================================
+  // Activity enable
+  // ==========================================================================
+
+  // A cleared enable stops intake at once, but the clock runs on until
+  // every buffered record is committed, so no burst or retry is cut off.
+  // Reset opens the gate to let the synchronous reset through.
+  logic                                clock_on;
+  logic                                gated_clk;
+
+  assign clock_on = cfg.journal_enable || (occupancy != '0) || !rst_n;
+
+  hsm_clock_gate u_clock_gate (
+      .clk      (clk),
+      .enable   (clock_on),
+      .gated_clk(gated_clk)
+  );
+
+  // ==========================================================================
   // Record intake and buffer
   // ==========================================================================
 
   assign accept = in.fire;
-  assign in.journal_ready = rst_n && (occupancy != BUFFER_FULL);
+  assign in.journal_ready = rst_n && cfg.journal_enable && (occupancy != BUFFER_FULL);
 
   // Records sit at their index modulo the buffer size. A record is written
   // only once the record one buffer earlier is committed, so the write
@@ -204,7 +222,7 @@ module hsm_journal
       .DEPTH(BUFFER_RECORDS),
       .WIDTH(MSG_W)
   ) u_buffer (
-      .clk  (clk),
+      .clk  (gated_clk),
       .re   (read_fire),
       .raddr(read_addr),
       .rdata(read_data),
@@ -213,7 +231,7 @@ module hsm_journal
       .wdata(in.data.msg)
   );
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       write_ptr <= '0;
     end else if (accept) begin
@@ -221,7 +239,7 @@ module hsm_journal
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       occupancy <= '0;
     end else if (accept || commit) begin
@@ -229,7 +247,7 @@ module hsm_journal
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       pending <= '0;
     end else if (accept || form) begin
@@ -241,9 +259,8 @@ module hsm_journal
   assign idle_step = (pending != '0) && (idle_count != '1);
   assign idle_load = accept ? (idle_count != '0) : idle_step;
   assign idle_next = accept ? '0 : idle_count + 1'b1;
-  assign idle_following = idle_load ? idle_next : idle_count;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       idle_count <= '0;
     end else if (idle_load) begin
@@ -253,10 +270,13 @@ module hsm_journal
 
   // The flush compare is made a cycle early on the next count, so formation
   // starts from a register and keeps its cycle. A new jrn_idle_flush value
-  // therefore applies one cycle after it appears.
-  assign idle_reached_next = idle_following >= cfg.jrn_idle_flush;
+  // therefore applies one cycle after it appears. Each arm compares on its
+  // own, because a compare on the register's own next value lets synthesis
+  // drop the enable of idle_count.
+  assign idle_reached_next = idle_load ? (idle_next >= cfg.jrn_idle_flush)
+                                       : (idle_count >= cfg.jrn_idle_flush);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       idle_reached <= 1'b0;
     end else if (idle_reached != idle_reached_next) begin
@@ -289,7 +309,7 @@ module hsm_journal
   // Formed pointer
   assign formed_wrap = group_done && (&formed[HALF_W-1:GROUP_W]);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       formed <= '0;
     end else if (form) begin
@@ -306,7 +326,7 @@ module hsm_journal
   // The high half takes a precomputed increment, so no carry runs from the
   // low half into it. Wraps of the low half are 2^28 formations apart, which
   // leaves ample time to prepare the next value.
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       formed_carry <= 1'b0;
     end else if (formed_carry || (form && formed_wrap)) begin
@@ -314,7 +334,7 @@ module hsm_journal
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       formed_high_next <= HALF_W'(1);
     end else if (formed_carry) begin
@@ -333,7 +353,7 @@ module hsm_journal
                           || cfg.jrn_base[AXI_ADDR_W-1:PAGE_W] != base_page
                           || cfg.jrn_pages_log2 != ring_log2);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       settings_stale <= 1'b1;
     end else if (settings_load) begin
@@ -341,7 +361,7 @@ module hsm_journal
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (settings_load) begin
       base_page <= cfg.jrn_base[AXI_ADDR_W-1:PAGE_W];
       ring_log2 <= cfg.jrn_pages_log2;
@@ -363,7 +383,7 @@ module hsm_journal
   // Recomputed after a settings load and after each page crossing. Pages
   // are at least 128 records apart, so formation waits two cycles once a
   // page.
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       page_step1 <= 1'b0;
       page_step2 <= 1'b0;
@@ -375,7 +395,7 @@ module hsm_journal
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (page_step1) begin
       page_low_sum    <= {1'b0, base_page[PAGE_LOW_W-1:0]} + {1'b0, page_index[PAGE_LOW_W-1:0]};
       page_base_high  <= base_page[PAGE_ADDR_W-1:PAGE_LOW_W];
@@ -383,7 +403,7 @@ module hsm_journal
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (page_step2) begin
       page_addr <= {
         page_base_high + PAGE_HIGH_W'(page_index_high) + PAGE_HIGH_W'(page_low_sum[PAGE_LOW_W]),
@@ -398,16 +418,19 @@ module hsm_journal
 
   // limit = consumer + ring records, the first record that may not be
   // written yet. A rising consumer leaves the old limit in place for two
-  // cycles, which only delays formation.
-  assign consumer_load = settings_load || (cfg.jrn_consumer != consumer);
+  // cycles, which only delays formation. The pointer is taken on the load
+  // flag of the register block, which is held until this clock runs. A
+  // load on a changed value is no enable at all to synthesis and would
+  // leave the 64 flops clocked in every cycle.
+  assign consumer_load = settings_load || cfg.jrn_consumer_load;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (consumer_load) begin
       consumer <= cfg.jrn_consumer;
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       refresh <= '0;
     end else if (consumer_load) begin
@@ -431,8 +454,8 @@ module hsm_journal
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (active) begin
+  always_ff @(posedge gated_clk) begin
+    if (refresh != '0) begin
       for (int i = 0; i < PIECES; i++) begin
         limit_piece[i] <= {1'b0, consumer[i*PIECE_W+:PIECE_W]}
             + {1'b0, ring_records[i*PIECE_W+:PIECE_W]};
@@ -441,7 +464,7 @@ module hsm_journal
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       limit_step1 <= 1'b0;
       limit_valid <= 1'b0;
@@ -472,8 +495,10 @@ module hsm_journal
         ^ (piece_borrow && (room_piece[PIECES-1][PIECE_W-2:0] == '0));
   end
 
-  always_ff @(posedge clk) begin
-    if (active) begin
+  // The room is recomputed while it is not valid, which covers every
+  // formation, and while a new limit passes through.
+  always_ff @(posedge gated_clk) begin
+    if (active && (!room_valid || (refresh != '0))) begin
       for (int i = 0; i < PIECES; i++) begin
         room_piece[i] <= {1'b0, limit[i*PIECE_W+:PIECE_W]} - {1'b0, formed[i*PIECE_W+:PIECE_W]};
       end
@@ -490,7 +515,7 @@ module hsm_journal
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       room_step1 <= 1'b0;
       room_step2 <= 1'b0;
@@ -515,11 +540,10 @@ module hsm_journal
   assign b_okay = !axi.bresp[1];
   assign b_entry = order_entry[order_resp[ENTRY_W-1:0]];
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       head        <= '0;
       tail        <= '0;
-      send        <= '0;
       entry_count <= '0;
     end else begin
       if (form) begin
@@ -527,9 +551,6 @@ module hsm_journal
       end
       if (commit) begin
         head <= head + 1'b1;
-      end
-      if (aw_load && !retry_any) begin
-        send <= send + 1'b1;
       end
       if (form != commit) begin
         entry_count <= form ? entry_count + 1'b1 : entry_count - 1'b1;
@@ -555,10 +576,9 @@ module hsm_journal
     assign committed_here = commit && (head == INDEX);
     assign retried_here   = cfg.jrn_retry && (entry_state[e] == ENTRY_FAILED);
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge gated_clk) begin
       if (!rst_n) begin
-        entry_state[e]  <= ENTRY_EMPTY;
-        entry_failed[e] <= 1'b0;
+        entry_state[e] <= ENTRY_EMPTY;
       end else begin
         if (formed_here) begin
           entry_state[e] <= ENTRY_FORMED;
@@ -571,13 +591,10 @@ module hsm_journal
         end else if (retried_here) begin
           entry_state[e] <= ENTRY_RETRY;
         end
-        if (answered_here && (entry_failed[e] == b_okay)) begin
-          entry_failed[e] <= !b_okay;
-        end
       end
     end
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge gated_clk) begin
       if (formed_here) begin
         entry_page[e]  <= page_addr;
         entry_start[e] <= formed[BUFFER_W-1:0];
@@ -587,10 +604,27 @@ module hsm_journal
 
   end
 
+  // Failed marks and the response pointer move on every response. The mark
+  // word loads as a whole, so its flops share one clock gate.
+  always_comb begin
+    failed_next          = entry_failed;
+    failed_next[b_entry] = !b_okay;
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      entry_failed <= '0;
+      order_resp   <= '0;
+    end else if (b_fire) begin
+      entry_failed <= failed_next;
+      order_resp   <= order_resp + 1'b1;
+    end
+  end
+
   // Committed pointer, split like the formed pointer
   assign commit_wrap = commit_sum[GROUP_W] && (&committed[HALF_W-1:GROUP_W]);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       committed <= '0;
     end else if (commit) begin
@@ -604,7 +638,7 @@ module hsm_journal
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       committed_carry <= 1'b0;
     end else if (committed_carry || (commit && commit_wrap)) begin
@@ -612,7 +646,7 @@ module hsm_journal
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       committed_high_next <= HALF_W'(1);
     end else if (committed_carry) begin
@@ -658,7 +692,7 @@ module hsm_journal
   assign candidate = retry_any ? head + retry_step : send;
   assign aw_load = candidate_valid && (!awvalid_q || axi.awready);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       awvalid_q <= 1'b0;
     end else if (aw_load || axi.awready) begin
@@ -666,10 +700,20 @@ module hsm_journal
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (aw_load) begin
-      awaddr_q <= {entry_page[candidate], entry_start[candidate], {RECORD_W{1'b0}}};
-      awlen_q  <= entry_last[candidate];
+  // The send and issue pointers load with the address, so the narrow
+  // pointers share the clock gate of the wide address register. Alone they
+  // become toggle flops with no gate.
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      awaddr_q   <= '0;
+      awlen_q    <= '0;
+      send       <= '0;
+      order_push <= '0;
+    end else if (aw_load) begin
+      awaddr_q   <= {entry_page[candidate], entry_start[candidate], {RECORD_W{1'b0}}};
+      awlen_q    <= entry_last[candidate];
+      send       <= send + ENTRY_W'(!retry_any);
+      order_push <= order_push + 1'b1;
     end
   end
 
@@ -687,7 +731,7 @@ module hsm_journal
   // One slot per burst from its address load to its response. The data
   // channel starts a burst only after its address has been loaded, so W
   // never leads AW.
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (aw_load) begin
       order_entry[order_push[ENTRY_W-1:0]] <= candidate;
       order_start[order_push[ENTRY_W-1:0]] <= entry_start[candidate];
@@ -695,21 +739,11 @@ module hsm_journal
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
-      order_push <= '0;
       order_data <= '0;
-      order_resp <= '0;
-    end else begin
-      if (aw_load) begin
-        order_push <= order_push + 1'b1;
-      end
-      if (read_fire && read_last) begin
-        order_data <= order_data + 1'b1;
-      end
-      if (b_fire) begin
-        order_resp <= order_resp + 1'b1;
-      end
+    end else if (read_fire && read_last) begin
+      order_data <= order_data + 1'b1;
     end
   end
 
@@ -728,7 +762,7 @@ module hsm_journal
   assign w_move = staged && (!wvalid_q || axi.wready);
   assign read_fire = data_ready && (!staged || w_move);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       data_beat <= '0;
     end else if (read_fire) begin
@@ -736,7 +770,7 @@ module hsm_journal
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       staged <= 1'b0;
     end else if (read_fire || w_move) begin
@@ -744,13 +778,13 @@ module hsm_journal
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (read_fire) begin
       staged_last <= read_last;
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       wvalid_q <= 1'b0;
     end else if (w_move || axi.wready) begin
@@ -758,7 +792,7 @@ module hsm_journal
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (w_move) begin
       wdata_q <= read_data;
       wlast_q <= staged_last;

@@ -8,9 +8,10 @@ module hsm_order_store
 #(
     parameter int LANE_SLOTS = 4096
 ) (
-    input logic              clk,
-    input logic              rst_n,
-          hsm_store_if.store port
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+           hsm_store_if.store                            port,
+    output logic              [$clog2(LANE_SLOTS+1)-1:0] occupancy
 );
 
   localparam int BANKS = 4;
@@ -79,29 +80,34 @@ module hsm_order_store
 
   assign read_row = ROW_W'(port.flag_slot >> BIT_W);
 
-  logic [ROW_W-1:0] set_row;
-  logic [BIT_W-1:0] set_bit;
-  logic [ROW_W-1:0] clear_row;
-  logic [BIT_W-1:0] clear_bit;
+  logic [      ROW_W-1:0] set_row;
+  logic [      ROW_W-1:0] clear_row;
+  logic [VALID_ROW_W-1:0] set_mask;
+  logic [VALID_ROW_W-1:0] clear_mask;
   logic [VALID_ROW_W-1:0] read_row_word;
 
-  assign set_row   = ROW_W'(port.valid_set_slot >> BIT_W);
-  assign set_bit   = port.valid_set_slot[BIT_W-1:0];
-  assign clear_row = ROW_W'(port.valid_clear_slot >> BIT_W);
-  assign clear_bit = port.valid_clear_slot[BIT_W-1:0];
+  assign set_row    = ROW_W'(port.valid_set_slot >> BIT_W);
+  assign clear_row  = ROW_W'(port.valid_clear_slot >> BIT_W);
+  assign set_mask   = VALID_ROW_W'(1) << port.valid_set_slot[BIT_W-1:0];
+  assign clear_mask = VALID_ROW_W'(1) << port.valid_clear_slot[BIT_W-1:0];
 
-  // One register a row, so the flags stay flops with row enables
+  // A changed row is written whole under one row enable, so synthesis
+  // gates the clock of each row. An enable for each flag gets no gate and
+  // leaves every flag clocked in every cycle. A clear wins over a set of
+  // the same flag.
   for (genvar r = 0; r < VALID_ROWS; r++) begin : g_valid
+    logic set_here;
+    logic clear_here;
+
+    assign set_here   = port.valid_set && (set_row == ROW_W'(r));
+    assign clear_here = port.valid_clear && (clear_row == ROW_W'(r));
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         valid_rows[r] <= '0;
-      end else begin
-        if (port.valid_set && (set_row == ROW_W'(r))) begin
-          valid_rows[r][set_bit] <= 1'b1;
-        end
-        if (port.valid_clear && (clear_row == ROW_W'(r))) begin
-          valid_rows[r][clear_bit] <= 1'b0;
-        end
+      end else if (set_here || clear_here) begin
+        valid_rows[r] <= (valid_rows[r] | (set_here ? set_mask : '0))
+                       & ~(clear_here ? clear_mask : '0);
       end
     end
   end
@@ -109,10 +115,10 @@ module hsm_order_store
   always_comb begin
     read_row_word = valid_rows[read_row];
     if (port.valid_set && (set_row == read_row)) begin
-      read_row_word[set_bit] = 1'b1;
+      read_row_word = read_row_word | set_mask;
     end
     if (port.valid_clear && (clear_row == read_row)) begin
-      read_row_word[clear_bit] = 1'b0;
+      read_row_word = read_row_word & ~clear_mask;
     end
   end
 
@@ -175,6 +181,15 @@ module hsm_order_store
   assign port.alloc_valid = fresh || queue_valid;
   assign port.alloc_none  = !fresh && queue_empty;
   assign port.alloc_entry = fresh ? '{slot: SLOT_W'(never_used), gen: '0} : queue_entry;
+
+  // Slots taken and not yet freed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occupancy <= '0;
+    end else if (port.alloc_take != port.free_push) begin
+      occupancy <= port.alloc_take ? occupancy + 1'b1 : occupancy - 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Transient IDs

@@ -70,6 +70,8 @@ module hsm_top
 
   localparam int SESSION_TABLE_W = SESSION_ENTRY_W + $bits(session_flags_t);
   localparam int INSTR_TABLE_W = INSTR_ENTRY_W + 1;
+  localparam int RESTING_W = $clog2(LANE_SLOTS + 1);
+  localparam int STAT_RESTING_W = $clog2(MAX_LANE_SLOTS + 1);
 
   // ==========================================================================
   // Interfaces
@@ -85,6 +87,8 @@ module hsm_top
   hsm_seq_if sequenced ();
   hsm_axi_wr_if journal_axi ();
   hsm_lane_cmd_if lane_cmds[NUM_LANES] ();
+  hsm_lane_cmd_if lane_inputs[NUM_LANES] ();
+  hsm_event_if lane_outputs[NUM_LANES] ();
   hsm_event_if lane_events[NUM_LANES] ();
   hsm_event_if direct_events ();
   hsm_order_if order ();
@@ -113,6 +117,9 @@ module hsm_top
     assign in_tready[p]           = ingress_axis[p].tready;
     assign cfg.kill_ack[p]        = kill_ack;
     assign cfg.port_idle[p]       = idle;
+    assign stat.port_accepted[p]  = ports[p].queued_accepted;
+    assign stat.port_rejected[p]  = ports[p].queued_rejected;
+    assign stat.port_throttled[p] = ports[p].queued_throttled;
 
     hsm_ingress #(
         .PORT(p)
@@ -192,16 +199,76 @@ module hsm_top
   );
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+
+    logic                 lane_on;
+    logic                 table_write_q;
+    logic                 clock_on;
+    logic                 lane_clk;
+    logic [RESTING_W-1:0] resting;
+    logic                 taken;
+    logic [          3:0] kind;
+
+    // A disabled lane sees no command and offers no event, and its clock
+    // stops. The clock still runs for a table write and the cycle after it,
+    // because the ladder writes its table copy one cycle after the request.
+    assign lane_on  = cfg.lane_enable[l];
+    assign clock_on = lane_on || lane_cmds[l].cfg_write || table_write_q || !rst_n;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        table_write_q <= 1'b0;
+      end else if (table_write_q != lane_cmds[l].cfg_write) begin
+        table_write_q <= lane_cmds[l].cfg_write;
+      end
+    end
+
+    hsm_clock_gate u_clock_gate (
+        .clk      (clk),
+        .enable   (clock_on),
+        .gated_clk(lane_clk)
+    );
+
+    assign lane_inputs[l].valid          = lane_cmds[l].valid && lane_on;
+    assign lane_cmds[l].ready            = lane_inputs[l].ready && lane_on;
+    assign lane_inputs[l].cmd            = lane_cmds[l].cmd;
+    assign lane_inputs[l].cfg_write      = lane_cmds[l].cfg_write;
+    assign lane_inputs[l].cfg_local      = lane_cmds[l].cfg_local;
+    assign lane_inputs[l].cfg_instrument = lane_cmds[l].cfg_instrument;
+    assign lane_inputs[l].cfg_base       = lane_cmds[l].cfg_base;
+
     hsm_lane #(
         .LANE            (l),
         .LANE_INSTRUMENTS(LANE_INSTRUMENTS),
         .LANE_SLOTS      (LANE_SLOTS)
     ) u_lane (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .cmd   (lane_cmds[l]),
-        .events(lane_events[l])
+        .clk    (lane_clk),
+        .rst_n  (rst_n),
+        .cmd    (lane_inputs[l]),
+        .events (lane_outputs[l]),
+        .resting(resting)
     );
+
+    assign lane_events[l].valid  = lane_outputs[l].valid && lane_on;
+    assign lane_outputs[l].ready = lane_events[l].ready && lane_on;
+    assign lane_events[l].evt    = lane_outputs[l].evt;
+
+    // Lane counters
+    assign taken                 = lane_events[l].valid && lane_events[l].ready;
+    assign kind                  = lane_events[l].evt.kind;
+    assign stat.lane_add[l]      = taken && (kind == EVT_ACK);
+    assign stat.lane_cancel[l]   = taken && (kind == EVT_CANCELLED);
+    assign stat.lane_fill[l]     = taken && (kind == EVT_FILL);
+    assign stat.lane_uncross[l]  = taken && (kind == EVT_AUCTION);
+    assign stat.lane_resting[l]  = STAT_RESTING_W'(resting);
+
+  end
+
+  for (genvar l = NUM_LANES; l < MAX_LANES; l++) begin : g_no_lane
+    assign stat.lane_add[l]     = 1'b0;
+    assign stat.lane_cancel[l]  = 1'b0;
+    assign stat.lane_fill[l]    = 1'b0;
+    assign stat.lane_uncross[l] = 1'b0;
+    assign stat.lane_resting[l] = '0;
   end
 
   // ==========================================================================
@@ -222,14 +289,41 @@ module hsm_top
       .stat  (stat)
   );
 
+  // Channel enables
+  // A beat already offered at a port stays offered until it is taken, even
+  // after its enable clears, so the stream never withdraws a valid.
+  logic report_open;
+  logic report_waiting_q;
+  logic md_open;
+  logic md_waiting_q;
+
+  assign report_open = cfg.report_enable || report_waiting_q;
+  assign md_open     = cfg.md_enable || md_waiting_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_waiting_q <= 1'b0;
+    end else if (report_waiting_q != (rpt_tvalid && !rpt_tready)) begin
+      report_waiting_q <= rpt_tvalid && !rpt_tready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      md_waiting_q <= 1'b0;
+    end else if (md_waiting_q != (md_tvalid && !md_tready)) begin
+      md_waiting_q <= md_tvalid && !md_tready;
+    end
+  end
+
   assign rpt_tdata          = report_axis.tdata;
-  assign rpt_tvalid         = report_axis.tvalid;
+  assign rpt_tvalid         = report_axis.tvalid && report_open;
   assign rpt_tlast          = report_axis.tlast;
-  assign report_axis.tready = rpt_tready;
+  assign report_axis.tready = rpt_tready && report_open;
   assign md_tdata           = md_axis.tdata;
-  assign md_tvalid          = md_axis.tvalid;
+  assign md_tvalid          = md_axis.tvalid && md_open;
   assign md_tlast           = md_axis.tlast;
-  assign md_axis.tready     = md_tready;
+  assign md_axis.tready     = md_tready && md_open;
 
   // ==========================================================================
   // Registers
@@ -247,7 +341,8 @@ module hsm_top
   assign apb_pslverr        = apb.pslverr;
 
   hsm_csr #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES (NUM_LANES),
+      .LANE_SLOTS(LANE_SLOTS)
   ) u_csr (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -2,15 +2,21 @@
 // tb_csr.sv : register block unit test against a register model
 // ============================================================================
 
-module tb_csr;
-
+module tb_csr
   import hsm_pkg::*;
+#(
+    parameter int NUM_LANES  = 4,
+    parameter int LANE_SLOTS = FULL_LANE_SLOTS
+);
 
-  localparam int NUM_LANES = 4;
   localparam int SESS_TABLE_W = SESSION_ENTRY_W + 3;
   localparam int INSTR_TABLE_W = INSTR_ENTRY_W + 1;
   localparam int WATCHDOG_CYCLES = 2000;
   localparam int NUM_COUNTERS = 8;
+  localparam int PORT_KINDS = 4;
+  localparam int LANE_KINDS = 4;
+  localparam int PORT_GROUP = 'h200;
+  localparam int LANE_GROUP = 'h400;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -34,7 +40,8 @@ module tb_csr;
   ) instr_table ();
 
   hsm_csr #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES (NUM_LANES),
+      .LANE_SLOTS(LANE_SLOTS)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -79,11 +86,12 @@ module tb_csr;
   initial begin
     add_reg("ID", 'h000, RO, 32'hFFFF_FFFF, 32'h4853_4D45);
     add_reg("CTRL", 'h004, RW, 32'h1, 0);
-    add_reg("STATUS", 'h008, RO, 32'h3, 0);
+    add_reg("STATUS", 'h008, RO, 32'h7, 0);
     add_reg("PORT_ENABLE", 'h00C, RW, 32'hFFFF, 0);
     add_reg("LANE_ENABLE", 'h010, RW, 32'((1 << NUM_LANES) - 1), 0);
     add_reg("HOLD_WINDOW", 'h014, RW, 32'h1FFF, 0);
     add_reg("MAX_QUANTITY", 'h018, RW, 32'hFFFF, 32'hFFFF);
+    add_reg("ACTIVITY", 'h01C, RW, 32'h7, 32'h7);
     add_reg("SEQ_BASE_LO", 'h020, RW, 32'hFFFF_FFFF, 0);
     add_reg("SEQ_BASE_HI", 'h024, RW, 32'hFFFF_FFFF, 0);
     add_reg("NEXT_SEQ_LO", 'h028, RO, 32'hFFFF_FFFF, 0);
@@ -115,7 +123,28 @@ module tb_csr;
       add_reg($sformatf("COUNTER%0d_LO", c), 'h100 + 8 * c, RO, 32'hFFFF_FFFF, 0);
       add_reg($sformatf("COUNTER%0d_HI", c), 'h104 + 8 * c, RO, 32'hFFFF_FFFF, 0);
     end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < PORT_KINDS; k++) begin
+        add_reg($sformatf("PORT%0d_%0d_LO", p, k), port_addr(p, k), RO, 32'hFFFF_FFFF, 0);
+        add_reg($sformatf("PORT%0d_%0d_HI", p, k), port_addr(p, k) + 4, RO, 32'hFFFF_FFFF, 0);
+      end
+    end
+    for (int l = 0; l < MAX_LANES; l++) begin
+      for (int k = 0; k < LANE_KINDS + 2; k++) begin
+        add_reg($sformatf("LANE%0d_%0d_LO", l, k), lane_addr(l, k), RO, 32'hFFFF_FFFF,
+                (k == LANE_KINDS + 1 && l < NUM_LANES) ? LANE_SLOTS : 0);
+        add_reg($sformatf("LANE%0d_%0d_HI", l, k), lane_addr(l, k) + 4, RO, 32'hFFFF_FFFF, 0);
+      end
+    end
   end
+
+  function automatic int port_addr(int port, int kind);
+    return PORT_GROUP + 'h20 * port + 8 * kind;
+  endfunction
+
+  function automatic int lane_addr(int lane, int kind);
+    return LANE_GROUP + 'h40 * lane + 8 * kind;
+  endfunction
 
   function automatic int find_reg(int addr);
     foreach (regs[n]) if (regs[n].addr == addr) return n;
@@ -182,47 +211,99 @@ module tb_csr;
   logic [63:0] snapshot_next_seq;
   logic [63:0] snapshot_commit;
   int          load_pulses;
-  logic [31:0] latched_high;
+
+  // Port and lane counters. A read takes its value in its wait state, so
+  // it sees the events of the cycles before its setup cycle.
+  logic [63:0] model_port        [   NUM_PORTS] [PORT_KINDS];
+  logic [63:0] model_lane        [   MAX_LANES] [LANE_KINDS];
+  bit          port_events_q     [   NUM_PORTS] [PORT_KINDS];
+  bit          lane_events_q     [   MAX_LANES] [LANE_KINDS];
+  logic [63:0] snapshot_port     [   NUM_PORTS] [PORT_KINDS];
+  logic [63:0] snapshot_lane     [   MAX_LANES] [LANE_KINDS];
+  logic [15:0] resting_at_setup  [   MAX_LANES];
+  logic [15:0] snapshot_resting  [   MAX_LANES];
+  bit          group_due;
+  int          resting_percent;
+
+  // The one live latched high half, by the address of its low half
+  int          latch_addr;
+  logic [31:0] latch_high;
   int          retry_pulses;
   logic [63:0] load_value;
+  int          consumer_pulses;
+  logic [63:0] consumer_at_pulse;
 
   initial begin
-    cfg.kill_ack       = '0;
-    cfg.port_idle      = '1;
-    cfg.next_seq       = '0;
-    cfg.seq_idle       = 1'b1;
-    cfg.jrn_committed  = '0;
-    cfg.jrn_error      = 1'b0;
-    cfg.jrn_failed     = '0;
-    cfg.jrn_idle       = 1'b1;
-    cfg.router_idle    = 1'b1;
-    cfg.merger_idle    = 1'b1;
-    stat.released      = 1'b0;
-    stat.late          = 1'b0;
-    stat.late_port     = '0;
-    stat.stall_journal = 1'b0;
-    stat.stall_router  = 1'b0;
-    stat.report        = 1'b0;
-    stat.reject        = 1'b0;
-    stat.reject_reason = '0;
-    stat.fill          = 1'b0;
-    stat.md_update     = 1'b0;
-    event_percent      = 0;
-    load_pulses        = 0;
-    retry_pulses       = 0;
+    cfg.kill_ack        = '0;
+    cfg.port_idle       = '1;
+    cfg.next_seq        = '0;
+    cfg.seq_idle        = 1'b1;
+    cfg.jrn_committed   = '0;
+    cfg.jrn_error       = 1'b0;
+    cfg.jrn_failed      = '0;
+    cfg.jrn_idle        = 1'b1;
+    cfg.router_idle     = 1'b1;
+    cfg.merger_idle     = 1'b1;
+    stat.released       = 1'b0;
+    stat.late           = 1'b0;
+    stat.late_port      = '0;
+    stat.stall_journal  = 1'b0;
+    stat.stall_router   = 1'b0;
+    stat.report         = 1'b0;
+    stat.reject         = 1'b0;
+    stat.reject_reason  = '0;
+    stat.fill           = 1'b0;
+    stat.md_update      = 1'b0;
+    stat.port_accepted  = '0;
+    stat.port_rejected  = '0;
+    stat.port_throttled = '0;
+    stat.lane_add       = '0;
+    stat.lane_cancel    = '0;
+    stat.lane_fill      = '0;
+    stat.lane_uncross   = '0;
+    stat.lane_resting   = '0;
+    event_percent       = 0;
+    resting_percent     = 0;
+    latch_addr          = -1;
+    group_due           = 0;
+    foreach (model_port[p, k]) model_port[p][k] = '0;
+    foreach (model_lane[l, k]) model_lane[l][k] = '0;
+    foreach (port_events_q[p, k]) port_events_q[p][k] = 0;
+    foreach (lane_events_q[l, k]) lane_events_q[l][k] = 0;
+    load_pulses     = 0;
+    retry_pulses    = 0;
+    consumer_pulses = 0;
     for (int c = 0; c < NUM_COUNTERS; c++) model_count[c] = '0;
   end
 
   always @(negedge clk) begin
-    stat.released      <= 1'b0;
-    stat.late          <= 1'b0;
-    stat.stall_journal <= 1'b0;
-    stat.stall_router  <= 1'b0;
-    stat.report        <= 1'b0;
-    stat.reject        <= 1'b0;
-    stat.fill          <= 1'b0;
-    stat.md_update     <= 1'b0;
+    stat.released       <= 1'b0;
+    stat.late           <= 1'b0;
+    stat.stall_journal  <= 1'b0;
+    stat.stall_router   <= 1'b0;
+    stat.report         <= 1'b0;
+    stat.reject         <= 1'b0;
+    stat.fill           <= 1'b0;
+    stat.md_update      <= 1'b0;
+    stat.port_accepted  <= '0;
+    stat.port_rejected  <= '0;
+    stat.port_throttled <= '0;
+    stat.lane_add       <= '0;
+    stat.lane_cancel    <= '0;
+    stat.lane_fill      <= '0;
+    stat.lane_uncross   <= '0;
     if (event_percent != 0) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        stat.port_accepted[p]  <= $urandom_range(0, 99) < event_percent;
+        stat.port_rejected[p]  <= $urandom_range(0, 99) < event_percent;
+        stat.port_throttled[p] <= $urandom_range(0, 99) < event_percent;
+      end
+      for (int l = 0; l < MAX_LANES; l++) begin
+        stat.lane_add[l]     <= $urandom_range(0, 99) < event_percent;
+        stat.lane_cancel[l]  <= $urandom_range(0, 99) < event_percent;
+        stat.lane_fill[l]    <= $urandom_range(0, 99) < event_percent;
+        stat.lane_uncross[l] <= $urandom_range(0, 99) < event_percent;
+      end
       stat.released <= $urandom_range(0, 99) < event_percent;
       stat.late <= $urandom_range(0, 99) < event_percent;
       stat.stall_journal <= $urandom_range(0, 99) < event_percent;
@@ -244,11 +325,16 @@ module tb_csr;
           0, 99
       ) == 0) << 32);
     end
+    for (int l = 0; l < MAX_LANES; l++) begin
+      if ($urandom_range(0, 99) < resting_percent) begin
+        stat.lane_resting[l] <= 16'($urandom_range(0, LANE_SLOTS));
+      end
+    end
   end
 
   // Counter model, sampled where the design samples: the design registers
-  // each event before counting it, so a read in setup cycle s sees the
-  // events of cycles before s - 1
+  // each event before counting it and picks a read value in the wait state,
+  // so a read with its setup phase in cycle s sees the events before s
   logic [NUM_COUNTERS-1:0] events_q;
 
   always @(posedge clk) begin
@@ -264,31 +350,52 @@ module tb_csr;
       stat.late,
       stat.released
     };
-    if (apb.psel && !apb.penable) begin
+    if (group_due) begin
       for (int c = 0; c < NUM_COUNTERS; c++) snapshot_count[c] = model_count[c];
       snapshot_next_seq = cfg.next_seq;
       snapshot_commit   = cfg.jrn_committed;
-      if (!apb.pwrite) begin
-        if (apb.paddr >= 'h100 && apb.paddr < 'h140 && apb.paddr[2:0] == 0) begin
-          latched_high = model_count[(apb.paddr-'h100)/8][63:32];
-        end else if (apb.paddr == 'h028) begin
-          latched_high = cfg.next_seq[63:32];
-        end else if (apb.paddr == 'h040) begin
-          latched_high = cfg.jrn_committed[63:32];
-        end
-      end
+      snapshot_port     = model_port;
+      snapshot_lane     = model_lane;
+      snapshot_resting  = resting_at_setup;
+    end
+    group_due = apb.psel && !apb.penable && !apb.pwrite;
+    if (group_due) begin
+      foreach (resting_at_setup[l]) resting_at_setup[l] = stat.lane_resting[l];
     end
     if (!rst_n) begin
       events_q = '0;
       for (int c = 0; c < NUM_COUNTERS; c++) model_count[c] = '0;
+      foreach (model_port[p, k]) model_port[p][k] = '0;
+      foreach (model_lane[l, k]) model_lane[l][k] = '0;
+      foreach (port_events_q[p, k]) port_events_q[p][k] = 0;
+      foreach (lane_events_q[l, k]) lane_events_q[l][k] = 0;
+      latch_addr = -1;
     end else begin
       for (int c = 0; c < NUM_COUNTERS; c++) if (events[c]) model_count[c]++;
+      foreach (model_port[p, k]) if (port_events_q[p][k]) model_port[p][k]++;
+      foreach (model_lane[l, k]) if (lane_events_q[l][k] && l < NUM_LANES) model_lane[l][k]++;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_events_q[p][0] = stat.port_accepted[p];
+        port_events_q[p][1] = stat.port_rejected[p];
+        port_events_q[p][2] = stat.port_throttled[p];
+        port_events_q[p][3] = stat.late && (stat.late_port == PORT_W'(p));
+      end
+      for (int l = 0; l < MAX_LANES; l++) begin
+        lane_events_q[l][0] = stat.lane_add[l];
+        lane_events_q[l][1] = stat.lane_cancel[l];
+        lane_events_q[l][2] = stat.lane_fill[l];
+        lane_events_q[l][3] = stat.lane_uncross[l];
+      end
     end
     if (rst_n && cfg.seq_base_load) begin
       load_pulses++;
       load_value = cfg.seq_base;
     end
     if (rst_n && cfg.jrn_retry) retry_pulses++;
+    if (rst_n && cfg.jrn_consumer_load && (cfg.journal_enable || !cfg.jrn_idle)) begin
+      consumer_pulses++;
+      consumer_at_pulse = cfg.jrn_consumer;
+    end
   end
 
   // ==========================================================================
@@ -424,10 +531,15 @@ module tb_csr;
     if (error !== expect_error) begin
       fail($sformatf("write %03h: PSLVERR %b, expected %b", addr, error, expect_error));
     end
-    if (!(addr inside {'h098, 'h0B0}) && last_wait != 0) begin
+    if (!(addr inside {'h098, 'h0B0}) && last_wait != wait_states(addr)) begin
       fail($sformatf("write %03h took %0d wait states", addr, last_wait));
     end
   endtask
+
+  // Writes to the counter groups and above take exactly one wait state
+  function automatic int wait_states(int addr);
+    return (addr >= PORT_GROUP) ? 1 : 0;
+  endfunction
 
   task automatic read_reg(int addr, output logic [31:0] data, input logic expect_error = 1'b0);
     logic error;
@@ -435,7 +547,7 @@ module tb_csr;
     if (error !== expect_error) begin
       fail($sformatf("read %03h: PSLVERR %b, expected %b", addr, error, expect_error));
     end
-    if (last_wait != 0) fail($sformatf("read %03h took %0d wait states", addr, last_wait));
+    if (last_wait != 1) fail($sformatf("read %03h took %0d wait states", addr, last_wait));
   endtask
 
   task automatic expect_reg(int addr, logic [31:0] want);
@@ -484,12 +596,15 @@ module tb_csr;
     if (cfg.jrn_pages_log2 !== shadow['h038][4:0]) fail("cfg.jrn_pages_log2 differs");
     if (cfg.jrn_idle_flush !== shadow['h03C][15:0]) fail("cfg.jrn_idle_flush differs");
     if (cfg.jrn_consumer !== model_consumer) fail("cfg.jrn_consumer differs");
+    if ({cfg.md_enable, cfg.report_enable, cfg.journal_enable} !== shadow['h01C][2:0]) begin
+      fail("activity enables differ");
+    end
   endtask
 
   // Expected read of a register from the model and the status inputs
   function automatic logic [31:0] model_read(int addr);
     case (addr)
-      'h008: return {30'd0, cfg.jrn_error, model_stopped()};
+      'h008: return {29'd0, cfg.jrn_idle, cfg.jrn_error, model_stopped()};
       'h028: return cfg.next_seq[31:0];
       'h02C: return cfg.next_seq[63:32];
       'h040: return cfg.jrn_committed[31:0];
@@ -526,6 +641,8 @@ module tb_csr;
   task automatic test_regs();
     logic [31:0] data;
     int          pulses;
+    int          consumer_seen;
+    logic        consumer_held;
 
     // Reset values, read twice so no read disturbs another
     model_reset();
@@ -546,6 +663,8 @@ module tb_csr;
         continue;
       end
       pulses = retry_pulses;
+      consumer_seen = consumer_pulses;
+      consumer_held = cfg.jrn_consumer_load;
       write_reg(regs[n].addr, value, 1'b0, strb);
       model_write(regs[n].addr, value, strb);
       @(negedge clk);
@@ -554,11 +673,67 @@ module tb_csr;
       end else if (retry_pulses != pulses) begin
         fail("jrn_retry pulse without a retry write");
       end
+
+      // A JRN_CONSUMER_HI write raises the load with the new value. The
+      // journal takes it once, in a cycle in which its clock runs, and until
+      // then it is held.
+      if (regs[n].name == "JRN_CONSUMER_HI") begin
+        if (consumer_pulses - consumer_seen == 1) begin
+          if (consumer_at_pulse !== model_consumer) fail("jrn_consumer when the load is taken");
+        end else if (consumer_pulses != consumer_seen || !cfg.jrn_consumer_load ||
+                     cfg.journal_enable || !cfg.jrn_idle) begin
+          fail("jrn_consumer_load neither taken once nor held");
+        end
+      end else if (consumer_pulses - consumer_seen > int'(consumer_held)) begin
+        fail("jrn_consumer_load taken without a JRN_CONSUMER_HI write");
+      end
       check_outputs();
       if (regs[n].access != WO) expect_reg(regs[n].addr, model_read(regs[n].addr));
       gap();
     end
     check_all_reads();
+
+    // Consumer write while the journal sleeps: the load is held, and taken
+    // once when the journal enable is set again
+    for (int round = 0; round < 4; round++) begin
+      cfg.jrn_idle = 1'b1;
+      data = shadow['h01C] & 32'h6;
+      write_reg('h01C, data);
+      model_write('h01C, data, 4'hF);
+      data = $urandom;
+      write_reg('h048, data);
+      model_write('h048, data, 4'hF);
+      consumer_seen = consumer_pulses;
+      data = $urandom;
+      write_reg('h04C, data);
+      model_write('h04C, data, 4'hF);
+      repeat (5 + round) begin
+        @(negedge clk);
+        if (!cfg.jrn_consumer_load) fail("jrn_consumer_load dropped while the journal sleeps");
+      end
+      if (consumer_pulses != consumer_seen) begin
+        fail("jrn_consumer_load taken while the journal sleeps");
+      end
+
+      // Odd rounds wake the journal by its enable, even rounds by a record
+      if (round[0]) begin
+        data = shadow['h01C] | 32'h1;
+        write_reg('h01C, data);
+        model_write('h01C, data, 4'hF);
+      end else begin
+        cfg.jrn_idle = 1'b0;
+      end
+      repeat (3) @(negedge clk);
+      if (consumer_pulses - consumer_seen != 1) begin
+        fail($sformatf(
+             "jrn_consumer_load taken %0d times after the wake", consumer_pulses - consumer_seen));
+      end else if (consumer_at_pulse !== model_consumer) begin
+        fail("jrn_consumer when the load is taken");
+      end
+      if (cfg.jrn_consumer_load) fail("jrn_consumer_load held after the wake");
+      cfg.jrn_idle = 1'b1;
+      check_outputs();
+    end
 
     // Run bit and the stopped condition
     for (int round = 0; round < 40; round++) begin
@@ -568,6 +743,7 @@ module tb_csr;
       cfg.port_idle   = ($urandom_range(0, 3) != 0) ? '1 : 16'($urandom);
       cfg.jrn_error   = 1'($urandom);
       cfg.jrn_failed  = 4'($urandom);
+      cfg.jrn_idle    = 1'($urandom);
       data = $urandom;
       write_reg('h004, data);
       model_write('h004, data, 4'hF);
@@ -595,6 +771,7 @@ module tb_csr;
     cfg.router_idle = 1'b1;
     cfg.merger_idle = 1'b1;
     cfg.port_idle   = '1;
+    cfg.jrn_idle    = 1'b1;
 
     // Unmapped and unaligned addresses
     for (int round = 0; round < 300; round++) begin
@@ -730,47 +907,126 @@ module tb_csr;
     if (last_wait == 0) fail("table command completed without a wait state");
   endtask
 
+  // Expected value of a 64-bit pair, from the snapshots of its last read
+  function automatic logic [63:0] pair_value(int addr);
+    int low_addr;
+    int lane;
+    int kind;
+    low_addr = addr & ~4;
+    if (low_addr == 'h028) return snapshot_next_seq;
+    if (low_addr == 'h040) return snapshot_commit;
+    if (low_addr < PORT_GROUP) return snapshot_count[(low_addr-'h100)/8];
+    if (low_addr < LANE_GROUP) begin
+      return snapshot_port[(low_addr-PORT_GROUP)/'h20][((low_addr-PORT_GROUP)%'h20)/8];
+    end
+    lane = (low_addr - LANE_GROUP) / 'h40;
+    kind = ((low_addr - LANE_GROUP) % 'h40) / 8;
+    if (lane >= NUM_LANES) return '0;
+    if (kind < LANE_KINDS) return snapshot_lane[lane][kind];
+    if (kind == LANE_KINDS) return 64'(snapshot_resting[lane]);
+    return 64'(LANE_SLOTS - int'(snapshot_resting[lane]));
+  endfunction
+
+  // A low read latches its high half, and a high read of that pair returns
+  // it until another low read takes the latch
+  task automatic read_pair(int addr);
+    logic [31:0] data;
+    logic [63:0] value;
+    logic [31:0] want;
+    read_reg(addr, data);
+    value = pair_value(addr);
+    if ((addr & 4) == 0) begin
+      want       = value[31:0];
+      latch_addr = addr;
+      latch_high = value[63:32];
+    end else begin
+      want = (latch_addr == addr - 4) ? latch_high : value[63:32];
+    end
+    if (data !== want) fail($sformatf("pair read %03h gave %08h, expected %08h", addr, data, want));
+  endtask
+
+  // Low address of a random pair: next sequence, journal commit, engine,
+  // port and lane counters, lanes the build lacks included
+  function automatic int random_pair();
+    case ($urandom_range(
+        0, 5
+    ))
+      0: return ($urandom_range(0, 1) == 0) ? 'h028 : 'h040;
+      1: return 'h100 + 8 * $urandom_range(0, NUM_COUNTERS - 1);
+      2, 3: return port_addr($urandom_range(0, NUM_PORTS - 1), $urandom_range(0, PORT_KINDS - 1));
+      default:
+      return lane_addr($urandom_range(0, MAX_LANES - 1), $urandom_range(0, LANE_KINDS + 1));
+    endcase
+  endfunction
+
+  // Port counters preloaded near a wrap of the low half, like the engine
+  // counters below
+  logic [63:0] port_preload     [NUM_PORTS][PORT_KINDS];
+  bit          port_preload_mask[NUM_PORTS][PORT_KINDS];
+  event        port_preload_now;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_preload
+    for (genvar k = 0; k < PORT_KINDS; k++) begin : g_kind
+      always @(port_preload_now) begin
+        if (port_preload_mask[p][k]) begin
+          u_dut.g_port_count[p].g_value[k].u_count.low = port_preload[p][k][31:0];
+          u_dut.g_port_count[p].g_value[k].u_count.high = port_preload[p][k][63:32];
+          u_dut.g_port_count[p].g_value[k].u_count.high_plus_one = port_preload[p][k][63:32] + 1;
+        end
+      end
+    end
+  end
+
+  task automatic preload_ports();
+    ->port_preload_now;
+    #0;
+    foreach (port_preload_mask[p, k]) begin
+      if (port_preload_mask[p][k]) model_port[p][k] = port_preload[p][k];
+    end
+  endtask
+
   task automatic test_counters();
-    logic [31:0] low;
-    logic [31:0] high;
+    int pairs;
 
-    event_percent = 50;
-
-    // Preload some counters just below a wrap of the low half. The design
-    // counts from these values, so the model starts there too.
+    // Preload engine counters and every other port counter just below a
+    // wrap of the low half. The design counts from these values, so the
+    // model starts there too.
     event_percent = 0;
     repeat (3) @(negedge clk);
     for (int c = 0; c < NUM_COUNTERS; c += 2) begin
       preload_value[c] = {32'($urandom_range(0, 5)), 32'hFFFF_FFFF - 32'($urandom_range(0, 40))};
     end
     preload(8'b0101_0101);
+    foreach (port_preload_mask[p, k]) begin
+      port_preload_mask[p][k] = ((p + k) % 2) == 0;
+      port_preload[p][k] = {32'($urandom_range(0, 5)), 32'hFFFF_FFFF - 32'($urandom_range(0, 40))};
+    end
+    preload_ports();
     event_percent = 50;
+    resting_percent = 5;
 
-    for (int round = 0; round < 600; round++) begin
-      int c;
-      int pair;
-      c = $urandom_range(0, NUM_COUNTERS + 1);
-      if (c < NUM_COUNTERS) begin
-        read_reg('h100 + 8 * c, low);
-        if (low !== snapshot_count[c][31:0]) begin
-          fail($sformatf("counter %0d low %08h, expected %08h", c, low, snapshot_count[c][31:0]));
-        end
-        gap();
-        read_reg('h104 + 8 * c, high);
-        if (high !== latched_high) begin
-          fail($sformatf("counter %0d high %08h, expected %08h", c, high, latched_high));
-        end
-      end else begin
-        pair = (c == NUM_COUNTERS) ? 'h028 : 'h040;
-        read_reg(pair, low);
-        if (low !== (c == NUM_COUNTERS ? snapshot_next_seq[31:0] : snapshot_commit[31:0])) begin
-          fail($sformatf("pair %03h low %08h", pair, low));
-        end
-        gap();
-        read_reg(pair + 4, high);
-        if (high !== latched_high)
-          fail($sformatf("pair %03h high %08h, expected %08h", pair, high, latched_high));
-      end
+    // Low then high of one pair, with gaps
+    pairs = 0;
+    for (int round = 0; round < 1500; round++) begin
+      int addr;
+      addr = random_pair();
+      read_pair(addr);
+      gap();
+      read_pair(addr + 4);
+      pairs++;
+    end
+
+    // Interleaved pairs: the second low read takes the latch, so the first
+    // high read returns the current high half
+    for (int round = 0; round < 300; round++) begin
+      int first;
+      int second;
+      first  = random_pair();
+      second = random_pair();
+      read_pair(first);
+      read_pair(second);
+      read_pair(first + 4);
+      read_pair(second + 4);
     end
 
     // Reads placed at every distance from a wrap, so one lands on the cycle
@@ -782,24 +1038,59 @@ module tb_csr;
       preload(8'b0000_0001);
       event_percent = 100;
       repeat (distance) @(negedge clk);
-      read_reg('h100, low);
-      if (low !== snapshot_count[0][31:0]) fail($sformatf("counter 0 low %08h near a wrap", low));
-      read_reg('h104, high);
-      if (high !== latched_high)
-        fail($sformatf("counter 0 high %08h near a wrap, expected %08h", high, latched_high));
+      read_pair('h100);
+      read_pair('h104);
     end
-    event_percent = 0;
+    for (int distance = 0; distance < 8; distance++) begin
+      event_percent = 0;
+      repeat (3) @(negedge clk);
+      foreach (port_preload_mask[p, k]) port_preload_mask[p][k] = (p == 5) && (k == 1);
+      port_preload[5][1] = {32'h0000_0003, 32'hFFFF_FFFD};
+      preload_ports();
+      event_percent = 100;
+      repeat (distance) @(negedge clk);
+      read_pair(port_addr(5, 1));
+      read_pair(port_addr(5, 1) + 4);
+    end
+    // A low read in the counter groups takes the latch from an engine pair,
+    // and the reverse. Each first pair moves its high half in between.
+    for (int round = 0; round < 100; round++) begin
+      int engine_pair;
+      engine_pair = ($urandom_range(0, 1) == 0) ? 'h028 : 'h040;
+      read_pair(engine_pair);
+      repeat (40) @(negedge clk);
+      read_pair(port_addr($urandom_range(0, NUM_PORTS - 1), $urandom_range(0, PORT_KINDS - 1)));
+      read_pair(engine_pair + 4);
+    end
+    for (int round = 0; round < 8; round++) begin
+      event_percent = 0;
+      repeat (3) @(negedge clk);
+      foreach (port_preload_mask[p, k]) port_preload_mask[p][k] = (p == 9) && (k == 0);
+      port_preload[9][0] = {32'h0000_0001, 32'hFFFF_FFFF - 32'(round)};
+      preload_ports();
+      event_percent = 100;
+      read_pair(port_addr(9, 0));
+      repeat (10) @(negedge clk);
+      read_pair('h028);
+      read_pair(port_addr(9, 0) + 4);
+    end
+
+    event_percent   = 0;
+    resting_percent = 0;
+    $display("tb_csr: %0d pairs read low then high", pairs);
   endtask
 
   task automatic test_reset();
     logic [31:0] data;
     int          in_access;
+    logic [63:0] counted_before;
 
     in_access = 0;
-    // Reset in the middle of a table access
+    // Reset in the middle of a table access, with events counting
     model_reset();
     max_delay = 6;
     for (int round = 0; round < 20; round++) begin
+      event_percent = 90;
       write_reg('h00C, $urandom);
       write_reg('h080, $urandom_range(0, 4095));
       fork
@@ -811,6 +1102,7 @@ module tb_csr;
       join_none
       repeat ($urandom_range(1, 4)) @(negedge clk);
       if (u_dut.busy_q) in_access++;
+      counted_before = u_dut.port_value[round%NUM_PORTS][0];
       rst_n = 1'b0;
       disable fork;
       repeat ($urandom_range(
@@ -826,13 +1118,33 @@ module tb_csr;
       rst_n       = 1'b1;
       model_reset();
 
-      // An access in the first cycle after reset
-      if (round % 2 == 0) begin
-        expect_reg('h018, 32'hFFFF);
-      end else begin
-        write_reg('h014, 32'h1234);
-        model_write('h014, 32'h1234, 4'hF);
-      end
+      // An access in the first cycle after reset: a setting read or write,
+      // a kill request, or a counter that counted before the reset
+      event_percent = 0;
+      case (round % 4)
+        0: expect_reg('h018, 32'hFFFF);
+        1: begin
+          write_reg('h014, 32'h1234);
+          model_write('h014, 32'h1234, 4'hF);
+        end
+        2: begin
+          logic [11:0] session;
+          session  = 12'($urandom);
+          kill_ack = '0;
+          write_reg('h060, {20'd0, session});
+          @(negedge clk);
+          if (cfg.kill_req !== (16'd1 << session[11:8]) || cfg.kill_session !== session) begin
+            fail($sformatf("kill request %04h for session %03h after reset", cfg.kill_req, session
+                 ));
+          end
+          kill_ack = '1;
+          while (cfg.kill_req != '0) @(negedge clk);
+        end
+        default: begin
+          if (counted_before == 0) fail("no port counter moved before the reset");
+          expect_reg(port_addr(round % NUM_PORTS, 0), '0);
+        end
+      endcase
       foreach (regs[n]) begin
         if (regs[n].access != WO && !(regs[n].addr inside {'h028, 'h02C, 'h040, 'h044})) begin
           expect_reg(regs[n].addr, model_read(regs[n].addr));
@@ -872,4 +1184,11 @@ module tb_csr;
     $finish;
   end
 
+endmodule
+
+module tb_csr_one_lane;
+  tb_csr #(
+      .NUM_LANES (1),
+      .LANE_SLOTS(hsm_pkg::PNR_LANE_SLOTS)
+  ) u_tb ();
 endmodule

@@ -462,6 +462,10 @@ module tb_journal;
         consumer_wait--;
       end
     end
+    // As in the register block, the load shows with the new value and is
+    // held until a cycle in which the journal clock runs
+    cfg.jrn_consumer_load <= (consumer_value != cfg.jrn_consumer) ||
+        (cfg.jrn_consumer_load && !cfg.journal_enable && cfg.jrn_idle);
     cfg.jrn_consumer <= consumer_value;
   endtask
 
@@ -483,6 +487,7 @@ module tb_journal;
       axi.bvalid <= 1'b0;
       cfg.jrn_retry <= 1'b0;
       cfg.jrn_consumer <= '0;
+      cfg.jrn_consumer_load <= 1'b0;
       if (reset_left == 0) begin
         rst_n <= 1'b1;
         base = next_base;
@@ -512,6 +517,7 @@ module tb_journal;
         axi.bvalid <= 1'b0;
         cfg.jrn_retry <= 1'b0;
         cfg.jrn_consumer <= '0;
+        cfg.jrn_consumer_load <= 1'b0;
       end else begin
         drive_input();
         drive_b();
@@ -550,6 +556,7 @@ module tb_journal;
     cfg.jrn_base = AXI_ADDR_W'(next_base);
     cfg.jrn_pages_log2 = JRN_PAGES_LOG2_W'(log2);
     cfg.jrn_idle_flush = 16'(flush);
+    cfg.journal_enable = 1'b1;
   endtask
 
   task automatic wait_cycles(int count);
@@ -821,6 +828,52 @@ module tb_journal;
     finish_and_compare();
   endtask
 
+  // The enable is cleared at random points of a stream, often with bursts
+  // in flight. Intake stops at once, the writer drains what it holds and
+  // then stops its clock, and the records resume in order once it is set.
+  int gated_edges = 0;
+
+  always @(posedge u_dut.gated_clk) gated_edges++;
+
+  task automatic run_disable();
+    int pauses = 0;
+    int pauses_busy = 0;
+    offer(6000);
+    while (to_offer > 0 && pauses < 12) begin
+      int taken;
+      int edges;
+      wait_cycles(100 + $urandom_range(400));
+      if (!cfg.jrn_idle) pauses_busy++;
+      cfg.journal_enable = 1'b0;
+      @(negedge clk);
+      taken = records.size();
+
+      // Drains, then holds every register with its RAM deselected
+      while (!cfg.jrn_idle) begin
+        @(negedge clk);
+        if (seq.journal_ready) fail("journal ready while disabled");
+      end
+      @(negedge clk);
+      edges = gated_edges;
+      for (int i = 0; i < 200; i++) begin
+        @(negedge clk);
+        if (seq.journal_ready || axi.awvalid || axi.wvalid) begin
+          fail("journal active while disabled and idle");
+        end
+        if (u_dut.u_buffer.re || u_dut.u_buffer.we) fail("journal buffer selected while disabled");
+      end
+      if (gated_edges != edges) begin
+        fail($sformatf("%0d journal clock edges while disabled and idle", gated_edges - edges));
+      end
+      if (records.size() != taken) fail("record taken while disabled");
+      cfg.journal_enable = 1'b1;
+      pauses++;
+    end
+    $display("%0d pauses, %0d of them with records in the journal", pauses, pauses_busy);
+    if (pauses_busy < 4) fail("too few pauses with records in the journal");
+    finish_and_compare();
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -835,6 +888,7 @@ module tb_journal;
     axi.bid = '0;
     cfg.jrn_retry = 1'b0;
     cfg.jrn_consumer = '0;
+    cfg.jrn_consumer_load = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "stream";
 
     // Settings before the first reset ends; one message waits for that cycle
@@ -890,6 +944,10 @@ module tb_journal;
         to_offer = 0;
       end
       "reset":         configure(1, 12);
+      "disable": begin
+        configure(1, 12);
+        b_delay_max = 60;
+      end
       default:         fail($sformatf("unknown test %s", test_name));
     endcase
     while (reset_left > 0) @(negedge clk);
@@ -914,6 +972,7 @@ module tb_journal;
       "consumer_stall": run_consumer_stall();
       "idle_flush":     run_idle_flush(20);
       "reset":          run_reset();
+      "disable":        run_disable();
       default:          ;
     endcase
 

@@ -18,13 +18,15 @@ module tb_order_store_core #(
   always #1 clk = !clk;
 
   hsm_store_if port ();
+  logic [$clog2(SLOTS+1)-1:0] occupancy;
 
   hsm_order_store #(
       .LANE_SLOTS(SLOTS)
   ) u_dut (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .port (port)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .port     (port),
+      .occupancy(occupancy)
   );
 
   // ==========================================================================
@@ -41,6 +43,13 @@ module tb_order_store_core #(
   int allocations = 0;
   int reads_checked = 0;
   int waits = 0;
+
+  // Occupancy reference: slots owned now, the most owned at once, and the
+  // cycles with a take and a free together
+  int owned_count = 0;
+  int owned_most = 0;
+  int take_and_free = 0;
+  int occupancy_checked = 0;
 
   // Read issued last cycle, with its expected word and flag
   bit read_pending;
@@ -152,6 +161,14 @@ module tb_order_store_core #(
         quads_checked++;
       end
 
+      // Occupancy after the takes and frees of the previous cycle
+      if (occupancy !== ($bits(occupancy))'(owned_count)) begin
+        $error("occupancy %0d, %0d slots owned", occupancy, owned_count);
+        errors++;
+      end
+      occupancy_checked++;
+      if (port.alloc_take && port.free_push) take_and_free++;
+
       // Allocation
       port.alloc_take <= 1'b0;
       if (port.alloc_none !== (next_fresh == SLOTS && free_model.size() == 0)) begin
@@ -182,6 +199,8 @@ module tb_order_store_core #(
           errors++;
         end
         owned[want.slot] = 1;
+        owned_count++;
+        if (owned_count > owned_most) owned_most = owned_count;
         port.alloc_take <= 1'b1;
         allocations++;
       end
@@ -195,6 +214,7 @@ module tb_order_store_core #(
         if (owned[s] && !(port.alloc_valid && port.alloc_entry.slot == s)) begin
           free_entry_t e = '{slot: SLOT_W'(s), gen: GEN_W'($urandom)};
           owned[s] = 0;
+          owned_count--;
           free_model.push_back(e);
           port.free_push <= 1'b1;
           port.free_entry <= e;
@@ -303,7 +323,17 @@ module tb_order_store_core #(
 
     $display("%0d allocations, %0d reads and %0d quad reads checked, %0d freed slots queued",
              allocations, reads_checked, quads_checked, free_model.size());
+    $display("occupancy checked in %0d cycles, at most %0d of %0d slots, %0d cycles took and freed",
+             occupancy_checked, owned_most, SLOTS, take_and_free);
     hsm_ram_stats_pkg::print();
+    if (occupancy !== ($bits(occupancy))'(owned_count)) begin
+      $error("final occupancy %0d, %0d slots owned", occupancy, owned_count);
+      errors++;
+    end
+    if ((SLOTS <= 1024 && owned_most != SLOTS) || take_and_free < CYCLES / 100) begin
+      $error("occupancy never reached a full store or took and freed too rarely");
+      errors++;
+    end
     if (allocations < CYCLES / 6 || reads_checked < CYCLES / 4 || quads_checked < CYCLES / 20) begin
       $error("too little traffic");
       errors++;
