@@ -14,9 +14,15 @@ order before the next message is issued.
 
 The instrument table holds 1,024 entries. Lane, lane-local index, band base
 and reference price sit in one single-port RAM of 1,024 words of 74 bits.
-The configured flag and the phase of every instrument sit in flops. The
-configured flags reset to zero, so the table must be loaded again after
-reset. The phases are qualified by the configured flags and are not reset.
+The configured flag and the phase of every instrument sit in flops, which
+load by rows of 32 entries with one enable a row, so that a row rests
+behind one clock gate. Both are reset, the flags to zero and the phases to CLOSED, so the table must be
+loaded again after reset. The RAM is not cleared. A window read of an entry
+that has not been written since reset therefore returns configured 0 and
+phase CLOSED with undefined RAM fields. No output of the engine depends on
+those fields, because every message that uses them is rejected with
+UNKNOWN_INSTRUMENT by an unconfigured entry, and the walk reads the RAM only
+for configured entries.
 Keeping the phase in flops lets a phase change, and the end of an
 all-instruments walk, update the table without a RAM write.
 
@@ -47,7 +53,8 @@ The following table gives the ports.
 
 The parameters are NUM_LANES (1 to 4) and LANE_INSTRUMENTS (at most 256).
 Lanes at or above NUM_LANES never receive a command, whatever
-LANE_ENABLE holds.
+LANE_ENABLE holds. LANE_ENABLE is taken through a register of the router,
+so a change reaches the checks one cycle later.
 
 3 Pipeline
 ==========
@@ -61,8 +68,9 @@ holds one message.
    Stage    Work
    ======== ====================================================================
    Input    Two-entry FIFO. A message enters when the sequencer fires.
-   Read     Table RAM read, configured flag and phase read from the flops
-   Band     RAM word registered, price minus base in 33 bits
+   Read     Table RAM read
+   Band     RAM word registered, configured flag and phase read from the
+            flops at the registered instrument, level and band check
    Issue    Checks, then the order entry and one event or command per cycle
             into the output registers
    Output   One register each for the order and direct streams, and an
@@ -121,7 +129,12 @@ its LANE_ENABLE bit is set.
 
 The level of a limit price is ``price - base``, computed on signed 32-bit
 values without wrap, and the price is in the band when the level is 0 to
-255. A market add takes level 255 for a buy and 0 for a sell and has no
+255. The band stage takes the low 8 bits of the level from an 8-bit
+subtraction and tests the upper 25 bits of the difference for zero without
+a carry chain. The upper bits of ``price + ~base + c`` (c the carry out of
+the low byte) are all zero exactly when each bit of their sum equals the
+carry that the bits below it would give, which for an all-zero sum is the
+OR of the two operand bits below. A market add takes level 255 for a buy and 0 for a sell and has no
 band check. The scope bit is ignored for set reference. The last two rows
 cannot occur behind a working ingress unit and are there to keep the
 router total.
@@ -213,16 +226,34 @@ router meanwhile. The walk runs in three parts.
    configured instrument whose phase changes, in ascending order. One event
    is held back until the next is found, so the last one carries ``last``.
 2. Lane passes, one per usable lane in ascending order. When the new phase
-   is OPEN, indices are scanned again and every configured instrument that
+   is OPEN, indices are scanned again from 0 up to the last instrument that
+   changed phase in the direct pass, and every configured instrument that
    is not yet OPEN is read from the RAM. Those on the lane of the pass give
    an UNCROSS command. Each pass ends with END. When the new phase is not
-   OPEN, a pass is only the END command.
+   OPEN, or no instrument changed phase, a pass is only the END command.
 3. Commit. The new phase is written to every configured instrument in one
    cycle.
 
-A walk takes about 1,025 cycles for the direct pass, plus, when the new
-phase is OPEN, 1,025 cycles and two more per instrument entering OPEN for
-each usable lane, plus the cycles lost to backpressure.
+The walk reads the configured flag and phase of its index from registers.
+In every cycle the entries at the index and at the index plus one are
+registered, and the move of the index in that cycle selects one of them, or
+entry 0 after a restart, so the 1,024-way selections end in flops and not
+in the RAM enable. A window write makes these registers stale for one
+cycle, in which the walk waits.
+
+The lane passes of an OPEN walk read the same instruments as the direct
+pass changed, because the table is written only while the engine is
+stopped. A pass therefore ends at the last of them, which keeps a walk
+that opens a few low-numbered instruments short. Without the bound, a
+lane that owns nothing to open would scan all 1,024 indices with no
+output.
+
+A walk takes about 1,025 cycles for the direct pass and two cycles for
+each usable lane. When the new phase is OPEN, each usable lane adds one
+cycle per index up to the last instrument entering OPEN and two more per
+instrument entering OPEN. Cycles lost to backpressure come on top.
+``router_walk_gaps`` holds a walk to this figure plus 8 cycles of pipeline
+and 4 a lane, with every output ready.
 
 8 Table Window
 ==============
@@ -231,7 +262,10 @@ The register block reaches the table through ``instr_table``. A request
 gets the RAM in the first cycle that no pipeline stage still needs the read
 data of the RAM, ahead of the pipeline, and ``ack`` follows one cycle
 later. A read returns ``{configured, phase, ref_price, base, local_index,
-lane}``. A write sets the configured flag and the phase and writes the RAM
+lane}``. The configured flag and phase of the window address are followed
+in registers every cycle, not taken on the grant, so that the grant stays
+out of the 1,024-way selection. The address is held while the request is
+up, so at ``ack`` they show the entry as it stood in the grant cycle. A write sets the configured flag and the phase and writes the RAM
 word. It also pulses ``cfg_write`` on the lane named by the entry, when that
 lane is below NUM_LANES, with the local index, the instrument and the base,
 one cycle after the RAM write. The register block allows writes only while
@@ -268,6 +302,8 @@ gives the tests.
    router_walk           All-instruments walks to OPEN, PREOPEN, HALTED and CLOSED over 700
                          instruments, with 35% ready on every output, lanes 1 and 2 only,
                          and no lane
+   router_walk_gaps      Walks to OPEN on four lanes where enabled lanes own no instrument
+                         to open ahead of lanes that do, and the walk duration (section 7)
    router_mass_disabled  Mass cancels and kills with lane 2 disabled
    router_reset          Reset in mid-traffic twice, and a message in the first cycle after
                          reset
@@ -279,3 +315,17 @@ gives the tests.
 
 All tests pass on seeds 1 to 4. The rate test measures 5 cycles of latency
 and 1,999 messages in 3,994 cycles.
+
+10 Timing
+=========
+
+The router meets 600 MHz at the slow corner before layout in ``make
+synth``, which builds it alone at full size with 30 percent of the period
+for each port (README, Synthesis). Four choices keep its paths inside one
+cycle. The band check has no carry chain (section 4). The configured flag
+and phase of a message are read in the band stage from the registered
+instrument. The walk and the table window read them from registers
+(sections 7 and 8). LANE_ENABLE passes through a register of the router.
+The longest paths left run from the walk index through the 1,024-way
+selection into the lookahead registers and from the read stage into the
+band-stage flag and phase.

@@ -83,8 +83,6 @@ module hsm_router
   logic                                    read_used_ram;
   logic                                    read_serial;
   seq_msg_t                                read_msg;
-  logic                                    read_configured;
-  logic         [                1:0]      read_phase;
 
   // Band stage
   logic                                    band_valid;
@@ -94,7 +92,13 @@ module hsm_router
   logic                                    band_configured;
   logic         [                1:0]      band_phase;
   table_word_t                             band_word;
-  logic         [          PRICE_W:0]      band_diff;
+  logic         [        LEVEL_W-1:0]      band_level;
+  logic         [          PRICE_W:0]      band_price;
+  logic         [          PRICE_W:0]      band_base;
+  logic                                    band_carry;
+  logic         [  PRICE_W-LEVEL_W:0]      band_upper_price;
+  logic         [  PRICE_W-LEVEL_W:0]      band_upper_base;
+  logic                                    band_in;
 
   // Issue stage
   logic                                    issue_valid;
@@ -156,6 +160,18 @@ module hsm_router
   logic                                    walk_active;
   logic                                    walk_read;
   logic                                    walk_eval;
+  logic                                    walk_advance;
+  logic                                    walk_restart;
+  logic         [        INSTR_W-1:0]      walk_ahead;
+  logic                                    here_configured;
+  logic         [                1:0]      here_phase;
+  logic                                    ahead_configured;
+  logic         [                1:0]      ahead_phase;
+  logic                                    walk_advanced;
+  logic                                    walk_restarted;
+  logic                                    look_configured;
+  logic         [                1:0]      look_phase;
+  logic                                    look_valid;
   logic                                    walk_commit;
   event_t                                  walk_event;
   lane_cmd_t                               walk_cmd;
@@ -265,29 +281,49 @@ module hsm_router
   );
 
   // Configured flags and phases
-  for (genvar i = 0; i < NUM_INSTRUMENTS; i++) begin : g_entry
+  // They load by rows of TABLE_ROW entries, one enable a row, so that a row
+  // shares one clock gate. An entry of a loading row that is not written
+  // takes its own value.
+  localparam int TABLE_ROW = 32;
+  localparam int ROW_W = $clog2(TABLE_ROW);
 
-    logic write_here;
-    logic phase_here;
+  for (genvar r = 0; r < NUM_INSTRUMENTS / TABLE_ROW; r++) begin : g_row
 
-    assign write_here = table_write && (table_addr == INSTR_W'(i));
-    assign phase_here = write_here || (phase_update && (msg.instrument == INSTR_W'(i))) ||
-        (walk_commit && configured[i]);
+    logic row_write;
+    logic row_phase;
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        configured[i] <= 1'b0;
-      end else if (write_here) begin
-        configured[i] <= wdata_configured;
+    assign row_write = table_write && (table_addr[INSTR_W-1:ROW_W] == (INSTR_W - ROW_W)'(r));
+    assign row_phase = row_write || walk_commit ||
+        (phase_update && (msg.instrument[INSTR_W-1:ROW_W] == (INSTR_W - ROW_W)'(r)));
+
+    for (genvar k = 0; k < TABLE_ROW; k++) begin : g_entry
+
+      localparam int I = r * TABLE_ROW + k;
+
+      logic write_here;
+      logic phase_here;
+
+      assign write_here = table_write && (table_addr == INSTR_W'(I));
+      assign phase_here = write_here || (phase_update && (msg.instrument == INSTR_W'(I))) ||
+          (walk_commit && configured[I]);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          configured[I] <= 1'b0;
+        end else if (row_write) begin
+          configured[I] <= write_here ? wdata_configured : configured[I];
+        end
       end
-    end
 
-    always_ff @(posedge clk) begin
-      if (phase_here) begin
-        phase[i] <= write_here ? wdata_entry.phase : msg.phase;
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          phase[I] <= PHASE_CLOSED;
+        end else if (row_phase) begin
+          phase[I] <= !phase_here ? phase[I] : write_here ? wdata_entry.phase : msg.phase;
+        end
       end
-    end
 
+    end
   end
 
   // Window acknowledge, one cycle after the RAM access
@@ -299,10 +335,21 @@ module hsm_router
     end
   end
 
+  // The flag and phase of the window address are followed every cycle, not
+  // taken on the grant, so the grant stays out of the 1,024-way selection.
+  // The address holds while the request is up, so at the acknowledge they
+  // show the entry as it was in the grant cycle, as the RAM word does.
   always_ff @(posedge clk) begin
-    if (table_grant && !instr_table.write) begin
-      table_configured_q <= configured[table_addr];
-      table_phase_q      <= phase[table_addr];
+    if (!rst_n) begin
+      table_configured_q <= 1'b0;
+      table_phase_q      <= PHASE_CLOSED;
+    end else begin
+      if (configured[table_addr] != table_configured_q) begin
+        table_configured_q <= configured[table_addr];
+      end
+      if (phase[table_addr] != table_phase_q) begin
+        table_phase_q <= phase[table_addr];
+      end
     end
   end
 
@@ -351,17 +398,21 @@ module hsm_router
 
   always_ff @(posedge clk) begin
     if (head_pop) begin
-      read_msg        <= head;
-      read_used_ram   <= head_read;
-      read_serial     <= head_serial;
-      read_configured <= configured[head.msg.instrument];
-      read_phase      <= phase[head.msg.instrument];
+      read_msg      <= head;
+      read_used_ram <= head_read;
+      read_serial   <= head_serial;
     end
   end
 
   // ==========================================================================
   // Band stage
   // ==========================================================================
+
+  // The configured flag and phase are read here from the registered
+  // instrument, not at the pop, to keep the 1,024-way selection off the
+  // input FIFO path. Neither changes while a message that uses them waits in
+  // the read stage, because serial messages hold the pop and the window
+  // waits on ram_hold.
 
   assign band_advance = band_valid && !issue_valid;
 
@@ -377,8 +428,8 @@ module hsm_router
     if (read_advance) begin
       band_msg        <= read_msg;
       band_serial     <= read_serial;
-      band_configured <= read_configured;
-      band_phase      <= read_phase;
+      band_configured <= configured[read_msg.msg.instrument];
+      band_phase      <= phase[read_msg.msg.instrument];
     end
   end
 
@@ -388,9 +439,21 @@ module hsm_router
     end
   end
 
-  // Level of the price, signed and one bit wider than a price
-  assign band_diff = {band_msg.msg.price[PRICE_W-1], band_msg.msg.price} -
-      {band_word.base[PRICE_W-1], band_word.base};
+  // Level and band of the price
+  // The band test needs the upper bits of price - base to be zero. It is
+  // taken without a carry chain, because a 33-bit subtraction misses the
+  // cycle. The upper bits of price + ~base + carry are all zero exactly when
+  // each bit of the upper sum equals the carry that the bits below it give,
+  // and with all lower bits zero that carry is the OR of those bits.
+  assign band_price = {band_msg.msg.price[PRICE_W-1], band_msg.msg.price};
+  assign band_base = {band_word.base[PRICE_W-1], band_word.base};
+  assign band_level = band_price[LEVEL_W-1:0] - band_base[LEVEL_W-1:0];
+  assign band_carry = band_price[LEVEL_W-1:0] >= band_base[LEVEL_W-1:0];
+  assign band_upper_price = band_price[PRICE_W:LEVEL_W];
+  assign band_upper_base = ~band_base[PRICE_W:LEVEL_W];
+  assign band_in = ((band_upper_price[0] ^ band_upper_base[0]) == band_carry) &&
+      (&((band_upper_price[PRICE_W-LEVEL_W:1] ^ band_upper_base[PRICE_W-LEVEL_W:1]) ~^
+         (band_upper_price[PRICE_W-LEVEL_W-1:0] | band_upper_base[PRICE_W-LEVEL_W-1:0])));
 
   // ==========================================================================
   // Issue stage
@@ -411,8 +474,8 @@ module hsm_router
       issue_configured <= band_configured;
       issue_phase      <= band_phase;
       issue_word       <= band_word;
-      issue_level      <= band_diff[LEVEL_W-1:0];
-      issue_in_band    <= band_diff[PRICE_W:LEVEL_W] == '0;
+      issue_level      <= band_level;
+      issue_in_band    <= band_in;
     end
   end
 
@@ -422,7 +485,16 @@ module hsm_router
 
   assign msg = issue_msg.msg;
   assign msg_order_id = msg.order_id[ORDER_ID_W-1:0];
-  assign lanes_on = cfg.lane_enable & LANES_PRESENT;
+  // LANE_ENABLE is taken through a register of its own, so the plan starts
+  // from a flop and not from the register block
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lanes_on <= '0;
+    end else if ((cfg.lane_enable & LANES_PRESENT) != lanes_on) begin
+      lanes_on <= cfg.lane_enable & LANES_PRESENT;
+    end
+  end
+
   assign table_lane_on = lanes_on[issue_word.lane];
   assign order_lane_on = lanes_on[msg_order_id.lane];
   assign add_level = msg.market ? (msg.side == SIDE_BUY ? '1 : '0) : issue_level;
@@ -746,7 +818,53 @@ module hsm_router
   // All-instruments phase walk
   // ==========================================================================
 
-  assign walk_active = issue_valid && plan_walk && (sent_order || load_order);
+  // The walk reads the configured flag and phase of its index from
+  // registers, so the 1,024-way selections end in flops and not in the RAM
+  // enable. Each cycle the entries at the index and at the index plus one
+  // are registered, and the move of the index in that cycle picks one of
+  // them, or entry 0 after a restart. A window write makes them stale for
+  // one cycle, in which the walk waits.
+  assign walk_ahead = walk_index + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      here_configured  <= 1'b0;
+      here_phase       <= PHASE_CLOSED;
+      ahead_configured <= 1'b0;
+      ahead_phase      <= PHASE_CLOSED;
+      walk_advanced    <= 1'b0;
+      walk_restarted   <= 1'b0;
+      look_valid       <= 1'b0;
+    end else begin
+      if (configured[walk_index] != here_configured) begin
+        here_configured <= configured[walk_index];
+      end
+      if (phase[walk_index] != here_phase) begin
+        here_phase <= phase[walk_index];
+      end
+      if (configured[walk_ahead] != ahead_configured) begin
+        ahead_configured <= configured[walk_ahead];
+      end
+      if (phase[walk_ahead] != ahead_phase) begin
+        ahead_phase <= phase[walk_ahead];
+      end
+      if (walk_advance != walk_advanced) begin
+        walk_advanced <= walk_advance;
+      end
+      if (walk_restart != walk_restarted) begin
+        walk_restarted <= walk_restart;
+      end
+      if (look_valid == table_write) begin
+        look_valid <= !table_write;
+      end
+    end
+  end
+
+  assign look_configured = walk_restarted ? configured[0] :
+      walk_advanced ? ahead_configured : here_configured;
+  assign look_phase = walk_restarted ? phase[0] : walk_advanced ? ahead_phase : here_phase;
+
+  assign walk_active = issue_valid && plan_walk && (sent_order || load_order) && look_valid;
 
   hsm_router_walk u_walk (
       .clk             (clk),
@@ -761,8 +879,10 @@ module hsm_router
       .all_free        (all_free),
       .table_grant     (table_grant),
       .index           (walk_index),
-      .index_configured(configured[walk_index]),
-      .index_phase     (phase[walk_index]),
+      .index_advance   (walk_advance),
+      .index_restart   (walk_restart),
+      .index_configured(look_configured),
+      .index_phase     (look_phase),
       .read            (walk_read),
       .eval            (walk_eval),
       .rdata_lane      (ram_rdata.lane),

@@ -17,6 +17,8 @@ module hsm_router_walk
     input  logic                          all_free,
     input  logic                          table_grant,
     output logic      [      INSTR_W-1:0] index,
+    output logic                          index_advance,
+    output logic                          index_restart,
     input  logic                          index_configured,
     input  logic      [              1:0] index_phase,
     output logic                          read,
@@ -33,8 +35,6 @@ module hsm_router_walk
     output logic                          commit
 );
 
-  localparam int LAST_INSTR = NUM_INSTRUMENTS - 1;
-
   typedef enum logic [2:0] {
     WALK_DIRECT,
     WALK_DIRECT_LAST,
@@ -49,6 +49,8 @@ module hsm_router_walk
   logic        [  INSTR_W-1:0] pending_instr;
   logic                        candidate;
   logic                        index_last;
+  logic                        pass_last;
+  logic                        lane_scan;
   logic                        step;
   logic        [MAX_LANES-1:0] lanes_above;
   logic                        more_lanes;
@@ -58,7 +60,14 @@ module hsm_router_walk
   // The direct pass holds back one event, because only the end of the pass
   // tells which event is last. Lane passes read the RAM only for instruments
   // that enter OPEN.
-  assign index_last = index == INSTR_W'(LAST_INSTR);
+  assign index_last = index == INSTR_W'(NUM_INSTRUMENTS - 1);
+
+  // A lane pass stops at the last instrument that changed phase in the
+  // direct pass and is skipped when none did. For OPEN these are the
+  // instruments the lane passes read, as the table is written only while the
+  // engine is stopped.
+  assign lane_scan  = (new_phase == PHASE_OPEN) && pending_phase;
+  assign pass_last  = index == pending_instr;
 
   always_comb begin
     candidate = 1'b0;
@@ -170,20 +179,20 @@ module hsm_router_walk
             if (lanes_on == '0) begin
               state <= WALK_COMMIT;
             end else begin
-              state <= (new_phase == PHASE_OPEN) ? WALK_LANE_READ : WALK_LANE_END;
+              state <= lane_scan ? WALK_LANE_READ : WALK_LANE_END;
             end
           end
         end
         WALK_LANE_READ: begin
           if (read) begin
             state <= WALK_LANE_EVAL;
-          end else if (step && index_last) begin
+          end else if (step && pass_last) begin
             state <= WALK_LANE_END;
           end
         end
         WALK_LANE_EVAL: begin
           if (step) begin
-            state <= index_last ? WALK_LANE_END : WALK_LANE_READ;
+            state <= pass_last ? WALK_LANE_END : WALK_LANE_READ;
           end
         end
         WALK_LANE_END: begin
@@ -191,7 +200,7 @@ module hsm_router_walk
             if (!more_lanes) begin
               state <= WALK_COMMIT;
             end else begin
-              state <= (new_phase == PHASE_OPEN) ? WALK_LANE_READ : WALK_LANE_END;
+              state <= lane_scan ? WALK_LANE_READ : WALK_LANE_END;
             end
           end
         end
@@ -228,6 +237,13 @@ module hsm_router_walk
     end
   end
 
-  assign eval = active && (state == WALK_LANE_EVAL);
+  // The RAM word read for an evaluation is held by the state alone, which
+  // keeps the late active term out of the table window grant
+  assign eval = state == WALK_LANE_EVAL;
+
+  // Index moves, for the lookups that the router prepares a cycle ahead
+  assign index_advance = !start && active && step;
+  assign index_restart = start || (active && (((state == WALK_DIRECT_LAST) && load_direct) ||
+                                              ((state == WALK_LANE_END) && load_lane)));
 
 endmodule

@@ -850,6 +850,45 @@ module tb_router
     send_queue.push_back(s);
   endtask
 
+  // Instruments 0 to count-1 on lane i % NUM_LANES and OPEN, except the
+  // moved ones, then a walk to OPEN that must end within the bound
+  task automatic gap_walk(int count, int moved[$]);
+    int last_moved;
+    int limit;
+    int start;
+    int took;
+
+    last_moved = -1;
+    for (int i = 0; i < count; i++) begin
+      instr_entry_t entry;
+      entry       = random_entry();
+      entry.lane  = LANE_W'(i % NUM_LANES);
+      entry.phase = PHASE_OPEN;
+      foreach (moved[n]) begin
+        if (moved[n] == i) begin
+          entry.phase = (n % 2 == 0) ? PHASE_PREOPEN : PHASE_HALTED;
+          last_moved  = (i > last_moved) ? i : last_moved;
+        end
+      end
+      table_write(i, 1'b1, entry);
+    end
+    wait_drained();
+
+    // Direct pass, then each lane scans up to the last moved instrument
+    limit = NUM_INSTRUMENTS + 8 + NUM_LANES * (last_moved + 1 + 2 * moved.size() + 4);
+    send_walk(PHASE_OPEN);
+    while (!sequenced.fire) @(posedge clk);
+    start = cycle;
+    wait_drained();
+    took = cycle - start - 4;
+    $display("tb_router: walk with %0d instruments moved took %0d cycles, bound %0d", moved.size(),
+             took, limit);
+    if (took > limit) begin
+      $error("walk took %0d cycles, above %0d", took, limit);
+      errors++;
+    end
+  endtask
+
   function automatic void clear_model();
     send_queue.delete();
     expect_order.delete();
@@ -927,6 +966,28 @@ module tb_router
         send_walk(PHASE_CLOSED);
         send(20, 0, 5);
         wait_drained();
+        check_table();
+      end
+
+      "walk_gaps": begin
+        int none[$];
+        lane_enable     = 4'hF;
+        cfg.lane_enable = lane_enable;
+        ready_percent   = 100;
+        journal_percent = 100;
+        valid_percent   = 100;
+
+        // Lanes 0 and 1 own nothing to open, lanes 2 and 3 do
+        gap_walk(16, '{2, 7});
+
+        // Lanes 1 and 3 own nothing to open
+        gap_walk(16, '{6, 4});
+
+        // Nothing to open, so every lane pass is the end mark alone
+        gap_walk(16, none);
+
+        // Lane 0 alone, at the top of the table
+        gap_walk(NUM_INSTRUMENTS, '{NUM_INSTRUMENTS - 4});
         check_table();
       end
 
