@@ -26,8 +26,11 @@ export SIM_RUN SIM_BUILD SIM_FAIL_PATTERN
 # Elaboration check
 # ----------------------------------------------------------------------------
 # $(call ELAB_CMD,top,file list,macro models,macro modules)
+# The clock gate model holds the design's only latch and stands for a
+# library cell, so it is a black box like the macros.
+CLOCK_GATE_MODULE := hsm_clock_gate
 ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches \
-  $(addprefix --ours ,$(3)) $(addprefix --blackbox ,$(4)) -f $(2)
+  $(addprefix --ours ,$(3)) $(addprefix --blackbox ,$(4) $(CLOCK_GATE_MODULE)) -f $(2)
 
 # ----------------------------------------------------------------------------
 # Synthesis
@@ -42,11 +45,13 @@ ASAP7_SLOW_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
   SIMPLE_RVT_SS_nldm_211120.lib.gz)
 ASAP7_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# $(call SYNTH_CMD,top,file list,parameters,macros,sdc,output folder)
-SYNTH_CMD = SYNTH_TOP='$(1)' SYNTH_FILE_LIST='$(2)' SYNTH_PARAMS='$(3)' \
+# $(call SYNTH_CMD,top,file list,parameters,macros,sdc,output folder[,instances])
+# The top and the folder may name shell variables. With instances, the
+# script also reports the worst paths ending in each of them.
+SYNTH_CMD = SYNTH_TOP="$(1)" SYNTH_FILE_LIST='$(2)' SYNTH_PARAMS='$(3)' \
   SYNTH_LIBS='$(ASAP7_SLOW_LIBS) $(foreach m,$(4),$(ASAP7_LIB_DIR)/$(m).lib)' \
-  SYNTH_DONT_USE='$(ASAP7_DONT_USE)' SYNTH_SDC='$(5)' SYNTH_OUT='$(6)' \
-  SYNTH_THREADS='$(shell nproc)' \
+  SYNTH_DONT_USE='$(ASAP7_DONT_USE)' SYNTH_SDC='$(5)' SYNTH_OUT="$(6)" \
+  SYNTH_THREADS='$(shell nproc)' $(if $(7),SYNTH_INSTANCES='$(7)') \
   gatesyn $(TOOLS_DIR)/synth.tcl > $(6)/synth.log 2>&1 || { tail -n 40 $(6)/synth.log; exit 1; }
 
 # ----------------------------------------------------------------------------
@@ -56,3 +61,25 @@ SYNTH_CMD = SYNTH_TOP='$(1)' SYNTH_FILE_LIST='$(2)' SYNTH_PARAMS='$(3)' \
 PNR_CMD = $(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
   WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(shell command -v laypnr || echo laypnr-not-on-path) \
   FLOW_HOME=$(FLOW_HOME)
+
+# ----------------------------------------------------------------------------
+# Activity count
+# ----------------------------------------------------------------------------
+# The build turns register enables into integrated clock gates, so the ICG
+# cells come off the dont-use list. Its netlist runs on the standard-cell
+# models with timing off.
+ACTIVITY_DONT_USE := $(filter-out ICG*,$(ASAP7_DONT_USE))
+ASAP7_CELL_DIR    := $(ASAP7_DIR)/verilog/stdcell
+ASAP7_CELL_MODELS := $(addprefix $(ASAP7_CELL_DIR)/asap7sc7p5t_, \
+  AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
+  SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v) $(ASAP7_CELL_DIR)/empty.v
+
+# $(call ACTIVITY_SYNTH_CMD,top,file list,parameters,macros,sdc,output folder)
+ACTIVITY_SYNTH_CMD = SYNTH_TOP='$(1)' SYNTH_FILE_LIST='$(2)' SYNTH_PARAMS='$(3)' \
+  SYNTH_LIBS='$(ASAP7_SLOW_LIBS) $(foreach m,$(4),$(ASAP7_LIB_DIR)/$(m).lib)' \
+  SYNTH_DONT_USE='$(ACTIVITY_DONT_USE)' SYNTH_SDC='$(5)' SYNTH_OUT="$(6)" \
+  SYNTH_THREADS='$(shell nproc)' \
+  gatesyn $(TOOLS_DIR)/activity.tcl > $(6)/synth.log 2>&1 || { tail -n 40 $(6)/synth.log; exit 1; }
+
+# $(call NETLIST_SIM_CMD,file list,netlist,top,seed,plusargs)
+NETLIST_SIM_CMD = poppy sim -f $(1) $(2) $(ASAP7_CELL_MODELS) -nospecify --top $(3) --seed $(4) $(5)
