@@ -107,15 +107,56 @@ mutants:
 # ----------------------------------------------------------------------------
 # Synthesis and layout
 # ----------------------------------------------------------------------------
+# The full size is built one unit at a time at its default (full-size)
+# parameters, because the whole engine does not fit the memory of one run.
+# Each entry is module:instances. Paths between units are covered by the
+# port budgets of UNIT_SDC here, and timed whole in the one-lane build.
+SYNTH_UNITS := hsm_lane:4 hsm_ingress:16 hsm_sequencer:1 hsm_journal:1 hsm_router:1 \
+               hsm_out_merger:1 hsm_csr:1
+UNIT_SDC    := syn/hsm_unit.sdc
+UNIT_PATHS  := u_sequencer u_router u_merger u_journal u_csr g_lane g_ingress
+
 synth:
 	rm -rf $(BUILD)/synth && mkdir -p $(BUILD)/synth
-	$(call SYNTH_CMD,$(TOP),$(RTL_LIST),$(PARAMS_full),$(MACRO_MODULES),$(SDC),$(BUILD)/synth)
-	cat $(BUILD)/synth/results.txt
+	for entry in $(SYNTH_UNITS); do \
+	  unit=$${entry%%:*}; \
+	  mkdir -p $(BUILD)/synth/$$unit; \
+	  $(call SYNTH_CMD,$$unit,$(RTL_LIST),,$(MACRO_MODULES),$(UNIT_SDC),$(BUILD)/synth/$$unit); \
+	done
+	$(PYTHON) tools/synth_table.py $(BUILD)/synth $(SYNTH_UNITS) | tee $(BUILD)/synth/units.txt
 
 pnr:
 	rm -rf $(BUILD)/pnr && mkdir -p $(BUILD)/pnr/synth
-	$(call SYNTH_CMD,$(TOP),$(RTL_LIST),$(PARAMS_pnr),$(MACRO_MODULES),$(SDC),$(BUILD)/pnr/synth)
+	$(call SYNTH_CMD,$(TOP),$(RTL_LIST),$(PARAMS_pnr),$(MACRO_MODULES),$(SDC),$(BUILD)/pnr/synth,$(UNIT_PATHS))
 	$(call PNR_CMD,$(PNR_CONFIG),$(BUILD)/pnr)
+
+# ----------------------------------------------------------------------------
+# Activity with heartbeats only
+# ----------------------------------------------------------------------------
+# The one-lane build is synthesized with clock gates, and its netlist runs
+# the heartbeat test, which counts the clock edges of every flop cell. The
+# netlist top is renamed so that a shell can take the testbench parameters.
+# The window covers eight heartbeat periods, because the netlist simulates
+# at a few cycles a second.
+ACTIVITY_DIR    := $(BUILD)/activity
+ACTIVITY_CYCLES := 512
+
+.PHONY: activity
+activity:
+	rm -rf $(ACTIVITY_DIR) && mkdir -p $(ACTIVITY_DIR)
+	$(call ACTIVITY_SYNTH_CMD,$(TOP),$(RTL_LIST),$(PARAMS_pnr),$(MACRO_MODULES),$(SDC),$(ACTIVITY_DIR))
+	sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $(ACTIVITY_DIR)/$(TOP).v > $(ACTIVITY_DIR)/netlist.v
+	status=0; \
+	$(call NETLIST_SIM_CMD,dv/tests/hsm_tb_netlist.f,$(ACTIVITY_DIR)/netlist.v,hsm_tb_top,1,\
+	  +TEST=activity_heartbeats +FLOP_ACTIVITY +ACTIVITY_CYCLES=$(ACTIVITY_CYCLES) \
+	  +ACTIVITY_LIST=$(ACTIVITY_DIR)/always.txt) \
+	  > $(ACTIVITY_DIR)/sim.log 2>&1 || status=1; \
+	grep -E '^activity_heartbeats:|^ERROR' $(ACTIVITY_DIR)/sim.log || true; \
+	grep -qx 'TEST PASSED' $(ACTIVITY_DIR)/sim.log || status=1; \
+	$(PYTHON) dv/activity_report.py $(ACTIVITY_DIR)/always.txt --netlist $(ACTIVITY_DIR)/netlist.v \
+	  > $(ACTIVITY_DIR)/always_by_module.txt || status=1; \
+	head -n 30 $(ACTIVITY_DIR)/always_by_module.txt; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)
