@@ -45,9 +45,11 @@ The following table lists the components.
    ``hsm_tb_coverage``        Covergroups on the port-level events
    ========================== ================================================
 
-Every test uses the reduced size (``LANE_INSTRUMENTS`` 64, ``LANE_SLOTS``
+The tests use the reduced size (``LANE_INSTRUMENTS`` 64, ``LANE_SLOTS``
 4,096) with one lane, or four lanes where the file list
-``dv/tests/hsm_tb_l4.f`` is named.
+``dv/tests/hsm_tb_l4.f`` is named. ``top_auction_open_all`` runs at the full
+size of four lanes of 256 instruments and 32,768 slots
+(``dv/tests/hsm_tb_full.f``).
 
 Reference Model
 ===============
@@ -61,6 +63,24 @@ and gives each queued message its verdict, ordering timestamp, key, firm
 and firm privilege. The time of day of the check is taken as the value at
 the handshake. Stimulus keeps timestamps far from the 2^30 ns limit, so the
 few cycles between handshake and check never change a verdict.
+
+Each session's port state (configured, enabled, killed, throttle interval,
+depth and ``tat``) starts unconfigured after a reset and changes by the
+table writes of the testbench, applied between the handshakes in the order
+of the write cycles. A test makes such a write while the session's port is
+quiet, because a write during traffic takes effect at no defined message.
+The throttle check keeps ``tat`` exactly in 70-bit signed arithmetic. An
+accepted in-band kill sets the target's killed flag in port order.
+
+A KILL_SESSION kill has no handshake, so its place in the port order is
+taken from the journal. The records of one port keep the port's own order,
+so the number of the port's records ahead of the injected record gives its
+place among the queued beats, and among heartbeats it goes where the
+watermark equals its timestamp. The place must follow every beat accepted
+before the write and precede every beat accepted more than 16 cycles after
+it (``kill_inject_cycles``). The model then queues the kill as specified,
+with the watermark as its timestamp, the injected bit set and no check, and
+never flags it late.
 
 The journal gives the release order. The model checks that every queued
 message appears exactly once, computes the late flag of each record from its
@@ -83,6 +103,21 @@ FIFO queues of order records, and icebergs refresh at the tail. The model
 covers router checks, phases, price-time matching, market, IOC, FOK with the
 self-trade pre-check, post-only, STP in all three modes, replace with and
 without priority, mass cancel and kill in slot order, and the uncross.
+
+The uncross forms the demand and supply of all 256 levels of the band from
+the open quantities and picks the level by the four rules of the
+specification. It then allocates the volume head of the best bid level
+against head of the best offer level, for the smaller of their shown parts
+and the volume left, and refreshes an iceberg at the tail of its level. It
+publishes the auction update, each fill as the bid's report, the offer's
+report and a trade update with the auction flag, and the level updates in
+the specified order. After the allocation the model checks that every
+order of the side with the smaller total at the uncross price has filled in
+full, and so has every better-priced order of the other side unless those
+orders alone exceed the volume. The model reads two points of the
+specification as follows. When one fill removes both orders, the bid's slot
+enters the free queue before the offer's. The auction flag is set in trade
+updates only, never in the auction update itself.
 
 After every message the model checks that no instrument in OPEN is crossed
 and that filled plus open plus cancelled equals the original quantity of
@@ -140,22 +175,188 @@ the list and is tracked as a known issue.
                                 from the free queue
    top_corner_mass_full         Mass cancel of 3,996 orders, the   MASS cancels, priority kept       pass
                                 other session keeps its place
-   top_auction                  Use case 4                         auction updates                   fail, not built
-   top_kill_session             Use case 5, kill                   KILL cancels                      fail, not built
+   top_auction                  Use case 4, two opens, a halt, an  auction updates                   pass
+                                all-instruments close and reopen
+   top_auction_no_cross         No cross, one side empty, empty    zero-volume auction updates       pass
+                                book
+   top_auction_ties             Tied volume, tied imbalance,       deciding rule of the price        pass
+                                reference inside the tie, outside
+                                the band and outside the crossed
+                                range
+   top_auction_edges            Crossing at levels 0 and 255,      uncross price at the band edges   pass
+                                market orders resting in PREOPEN
+   top_auction_iceberg          Hidden quantity decides the        uncross fills, iceberg refresh    pass
+                                price, refresh during allocation,
+                                same-firm orders with STP set
+   top_auction_boundary         Phase change between orders 1 ns   PHASE reject before the open      pass
+                                apart and at its own timestamp on
+                                another port, halt and reopen
+   top_auction_reopen           HALTED reopen, PREOPEN and HALTED  book not crossed after the open   pass
+                                through CLOSED to OPEN, OPEN to
+                                OPEN
+   top_auction_store_full       Uncross on a lane whose store is   NO_FREE_SLOT, free-queue order    pass
+                                exhausted, volume past 2^24
+   top_auction_lane_disabled    Lane outside the walk mask, four   LANE_DISABLED, no uncross on the  pass
+                                lanes                              lane
+   top_auction_walk_gaps        All-instruments opens in which     end of every lane's walk          pass
+                                some enabled lanes have nothing
+                                to open, four lanes
+   top_auction_open_all         All-instruments open of 1,024      output backpressure               pass
+                                random books at the full size
+   top_auction_random_s1..s3    Phase changes mixed into random    uncrosses with volume             pass
+                                traffic, one lane
+   top_auction_random_l4        As above on four lanes             as above                          pass
+   top_auction_replay           Use case 3 on a stream with phase  report, update, journal identity  pass
+                                changes
+   top_kill_session             Use case 5, kill                   KILL cancels                      pass
+   top_kill_queued              In-band and APB kills while the    SESSION_KILLED, KILL cancels      pass
+                                target's orders wait in the port
+                                queue
+   top_kill_mass_adjacent       Kill and mass cancel of one        MASS and KILL cancels             pass
+                                session in adjacent sequence
+                                numbers, in both orders
+   top_kill_empty               Kills of sessions without orders,  kill released below the frontier  pass
+                                of an unconfigured session and on
+                                a disabled port
+   top_kill_rejected            Kill without the control           NO_PRIVILEGE, BAD_FIELD           pass
+                                privilege, kill of another port's
+                                session, a self-kill
+   top_kill_pending             Second KILL_SESSION while the      PSLVERR                           pass
+                                first waits at a full queue, a
+                                third once it is in
+   top_kill_reenable            SESS_FLAGS clears the killed flag  killed flag read back             pass
+                                after an in-band and an APB kill
+   top_kill_first_cycle         KILL_SESSION in the first cycle    kill injected after reset         pass
+                                after a reset that hits a kill
+                                scan and a pending KILL_SESSION
+   top_review_kill_watermark    Review case S3, and an APB kill    no TS_BEHIND, kill never late     pass
+                                on a port behind the frontier
+   top_throttle_edges           Empty, full and one-token buckets, THROTTLED, tat read back          pass
+                                refill cap, widest fields, tat
+                                near 2^64, a throttled kill
+   top_throttle_random_s1..s3   Use case 5, throttle with random   THROTTLED, tat read back          pass
+                                rates, bursts and time jumps
+   top_counters                 Every counter after random         counters read during traffic      pass
+                                traffic with kills and throttles
+                                on four lanes
+   top_kill_full_store          Use case 5, kill of 4,096 orders,  KILL cancels, priority kept       pass
+                                the other session keeps its place
+   top_mass_full_store          Use case 5, mass cancel of 4,096   MASS cancels, priority kept       pass
+                                orders, as above
+   top_activity_stall           Journal, report and market-data    stall and release, nothing lost   pass
+                                enables cleared under traffic
+   top_hot_instrument           Lane rate and fill bound, one      printed figures                   pass
+                                instrument
+   top_sram_accesses            Target 3, lane SRAM accesses per   printed figures                   fail, target
+                                add and cancel                                                       missed
+   top_activity_heartbeats      Target 3, heartbeats only, RAM     printed figures                   pass
+                                part (``make activity`` runs it
+                                on the netlist for the flops)
    ============================ ================================== ================================= =================
 
-The throttle and the APB kill have no test yet, because neither is built
-and the token rule is not yet specified. The port disable and re-enable
-rule is tested only at unit level (``ingress_enable``, ``seq_reenable``).
+The port disable and re-enable rule is tested only at unit level
+(``ingress_enable``, ``seq_reenable``).
+
+Session protection and counters
+-------------------------------
+
+The kill and throttle tests compare every journal record, report and
+update with the model. ``top_throttle_edges`` also checks each verdict
+against one worked out by hand from the token rule, and the throttle tests
+read ``tat`` of every throttled session back through the session window
+after the run. The counter tests read every port, lane and engine counter
+(LO then HI) after the engine drains and compare it with the value counted
+from the model's journal records, reports and updates. The stall counters
+have no model value and are only checked for monotonic growth. While
+traffic runs, the tests read every counting register again and again, and
+a value must never fall or exceed its final value. Counts stay below 2^32
+at the top level, so a torn read cannot be seen there, and the register
+unit test covers the wrap of the low half.
+
+The full-store tests fill lane 0 with the victim's orders, every 32nd
+order at the same level coming from another session, and put the victim's
+remaining orders on lane 1, so the victim holds ``LANE_SLOTS`` orders in
+all. After the kill or mass cancel a market sell order sweeps lane 0, and
+the other session's orders must fill best level first and within a level
+in their original order. The suite runs them at 4,096 slots on four lanes.
+``long_kill_full_store`` and ``long_mass_full_store`` in
+``dv/tests/long.list`` run them at the full size (32,768 slots on each of
+four lanes), where the victim holds 32,768 orders and the other session
+1,024. Both pass, with one cancel report for each of the 32,768 orders and
+the other session's 1,024 orders filled in their original order. A run
+takes five to seven minutes.
+
+``top_activity_stall`` clears the enable of the journal, then of the
+report channel, then of the market-data channel, each while the engine is
+stopped, and sends traffic. After 3,000 cycles nothing may have left
+through the disabled unit. The enable is then set again under traffic, and
+every output must match the model.
+
+The tests read the specification as follows where it leaves a choice.
+CNT_FILLS and the lane FILLS count one per fill (one trade update), not per
+report. A KILL_SESSION kill waits for room when its port queue is full, so
+a second write in that time completes with PSLVERR. After a reset the
+killed flag set by a KILL_SESSION kill can be read through SESS_FLAGS
+before any table write. An ACTIVITY enable may be set again while the
+engine is stalled at that unit, since the stall lasts until it is.
+
+Price search unit
+-----------------
+
+The price search ``hsm_auction`` has its own testbench in
+``dv/unit/auction``. It presents level quads in the specified order with
+random idle cycles, holding each quad and ``side_end`` until it is taken,
+and compares every result with a brute-force model that evaluates all 256
+levels in 64-bit arithmetic. The monitor checks ``busy`` and both
+``quad_ready`` windows with the two-cycle turn between them in every
+cycle, that ``result_valid`` comes exactly 16 cycles after the second
+``side_end`` is taken, and that the count from ``start`` equals
+``Na + Nb + 20`` plus the idle cycles inside the windows, as the unit
+specification states them.
+The model also names the rule that decided each price, so the directed
+books fail if they stop reaching their case. The following table gives the
+tests.
+
+.. table:: Price search tests
+
+   ======================== ============================================= ==========
+   Test                     Stimulus                                      Status
+   ======================== ============================================= ==========
+   auction_directed         Empty and one-sided books, adjacent levels,   pass
+                            each tie rule, references outside the band
+                            and at the 34-bit limits, crossing at levels
+                            0 and 255, totals of 2^33 − 1 on every level
+   auction_random_s1, s2    3,000 random books each: sparse, dense,       pass
+                            one-sided, near the width limit, wide
+                            crossing, apart, tiny totals, band edges
+   auction_random_nogap     2,000 random books with no idle cycles        pass
+   auction_reset            Reset while quads are fed, result fields 0    pass
+                            in reset, start in the first cycle after it,
+                            then 21 books
+   ======================== ============================================= ==========
+
+In ``auction_random_nogap`` the longest uncross, a book of 64 quads on
+both passes, took 148 cycles from ``start`` to ``result_valid``, as the
+unit specification states.
+
+Rule 4 of the price rule (the lower price) never decides in practice. The
+levels left by the first two rules form one contiguous range, because
+``V`` is largest on a contiguous range and ``|D − S|`` falls and then rises
+across it, so an integer reference never has two levels at equal distance.
+The model still applies the rule, and the tests count which rule decided.
 
 Coverage
 ========
 
 The covergroups sample message types at ingress, reject and cancel reasons
-and phases from the observed outputs, fills per add and levels swept from
+and phases from the observed outputs, auction updates with and without
+volume and their surplus side, fills per add and levels swept from
 the model, ports that hold TREADY low while a beat waits, and stalls on the
 report, market-data, AW and W channels. They are read from the simulator's
-coverage report or from Verilator's coverage files.
+coverage report or from Verilator's coverage files. The auction tests
+were run in the simulator only and have not been built under Verilator, so
+no line or branch coverage of ``hsm_auction`` or of the lane's uncross has
+been measured.
 
 Results
 =======
@@ -183,8 +384,8 @@ gives the figures measured on the integrated design.
    ===================================== ========= ==============================
    Release to acknowledgement            24 cycles 17 cycles
    Release to first fill                 32 cycles 18 cycles
-   Book RAM accesses, non-crossing add   4         3.75 (record 1.88, level 1.88)
-   Book RAM accesses, cancel             5         4.00 (record 2.25, level 1.75)
+   Book RAM accesses, non-crossing add   none      3.75 (record 1.88, level 1.88)
+   Book RAM accesses, cancel             none      4.00 (record 2.25, level 1.75)
    Free-queue accesses, cancel           none      0.17
    RAM accesses with heartbeats only     0         0
    Throughput, mixed traffic             300 M/s   300 M/s
@@ -195,7 +396,121 @@ gives the figures measured on the integrated design.
 The mixed stream and the adds-only stream have 20% crossing orders and
 IOC, FOK, market and post-only orders. During all three neither the
 journal nor the router held a release (CNT_STALL_JOURNAL and
-CNT_STALL_ROUTER stay at 0).
+CNT_STALL_ROUTER stay at 0). The book figures above leave out the
+free-slot queue and the instrument table copy, so the access target is
+judged by ``top_sram_accesses`` below.
+
+Lane figures
+------------
+
+``top_hot_instrument`` and ``top_sram_accesses`` use the file list
+``dv/tests/hsm_tb_figures.f``, which binds a probe into every lane. The
+probe logs each command that the lane engine takes, with its cycle and
+client ID, and counts the cycles in which the engine is ready and no
+command waits (starved cycles).
+
+``top_hot_instrument`` sends every message to instrument 0 from sessions on
+all 16 ports with every port backlogged and no output backpressure. It runs
+2,400 non-crossing adds, then 1,600 cancels, then 2,400 messages of which
+20% are crossing adds, 20% cancels and the rest non-crossing adds. Crossing
+prices come from a shadow book kept at send time. For each phase it leaves
+out the first 200 and the last 50 commands, and takes the rate as commands
+over cycles. The cycles of a command run from its take to the next take,
+less starved cycles. The bound is 4 cycles a command plus 2 for each fill
+that the reference model gives the command as aggressor, summed over the
+window. The test fails when a non-crossing phase stays below one command
+every 4 cycles (150 M/s), when the lane cycles of any phase exceed the
+bound, or when a released message does not map to exactly one lane
+command. The per-command worst case and the mean by number of fills are
+printed beside.
+
+``top_sram_accesses`` counts the accesses of every RAM wrapper whose path
+contains ``u_lane.``, sorted into records, levels, free-slot queue,
+instrument table copy and any other lane RAM, and prints the RAMs outside
+the lane beside them. Each stream of 240 to 400 commands runs backlogged
+and is divided by its command count. Then 48 adds and 60 cancels run one at
+a time, each alone in the engine, for the worst single command. Adds go to
+occupied and to empty levels, and cancels take tails, orders in the middle
+of their level, heads and orders alone at their level, best levels
+included. The whole set runs on a fresh
+store and again after every slot has been used once, so that slots come
+from the free-slot queue. The test fails when a mean or a single command
+exceeds 4 accesses for an add or 5 for a cancel, or when any command is
+rejected.
+
+.. table:: Lane figures
+
+   ======================================== ========= =====================
+   Quantity                                 Target    Measured
+   ======================================== ========= =====================
+   Hot instrument, non-crossing adds        150 M/s   200 M/s
+   Hot instrument, cancels                  150 M/s   150 M/s
+   Hot instrument, 20% crossing, lane       10,278    9,672 (133 M/s)
+   cycles against the bound                 cycles
+   Lane SRAM accesses, add, mean            4         4.00 occupied level,
+                                                      2.00 empty level,
+                                                      4.20 and 2.20 from
+                                                      the free queue
+   Lane SRAM accesses, add, worst           4         5
+   Lane SRAM accesses, cancel, mean         5         5.70 occupied level,
+                                                      2.20 alone
+   Lane SRAM accesses, cancel, worst        5         7
+   RAM accesses outside the lane            none      9 an add, 8 a cancel
+   ======================================== ========= =====================
+
+Activity with heartbeats only
+-----------------------------
+
+The activity target is measured on the netlist by ``make activity``.
+Synthesis builds the one-lane size (64 instruments, 4,096 slots) with
+clock gating, in which every register enable that synthesis accepts
+becomes an integrated clock gate, down to a single bit. ``rst_n`` is timed
+in this build, so the enable of a register with a synchronous reset can
+drive a gate too. The netlist then runs ``activity_heartbeats`` in the
+simulator on the standard-cell models with timing off, starting from
+unknown values (``dv/tests/hsm_tb_netlist.f`` and a shell that takes the
+testbench parameters).
+
+A probe is bound into every flip-flop cell of the library and counts the
+rising clock edges at its cell. A flop behind a closed gate sees no edge,
+a flop behind an open gate sees one, and a flop without a gate sees one in
+every cycle, so an ungated flop counts as active in every cycle. The test
+loads small tables, sends one heartbeat per port every 64 cycles (one every
+4 cycles at the engine), waits 600 cycles and then counts over a window of
+512 cycles, eight heartbeat periods, that opens and closes at falling clock
+edges. The netlist simulates at about four cycles a second, so the window
+is kept short. The figure is the number of
+edges divided by flops times cycles, and the test fails at 5% or above. It
+also fails when no flop cell was probed, and ``dv/activity_report.py``
+fails when the number of probed flops differs from the number of flop
+cells in the netlist. The RAM part counts the enables of every RAM macro in
+the netlist run and the accesses of every RAM wrapper in the RTL run
+(``top_activity_heartbeats``), and each must be 0.
+
+The flops clocked in every cycle of the window are written to
+``build/activity/always.txt``. ``dv/activity_report.py`` groups them by the
+RTL module and register they come from and sorts each by its clock: no
+enable (the register loads every cycle), an enable left without a gate
+(synthesis keeps a multiplexer for an enable shared by few bits), or a gate
+that is open in every cycle. The grouped list is written to
+``build/activity/always_by_module.txt``.
+
+The following table gives the result of ``make activity``. The target is
+missed (``dv/known_issues.txt``).
+
+.. table:: Activity with heartbeats only
+
+   ======================================== ========= =====================
+   Quantity                                 Target    Measured
+   ======================================== ========= =====================
+   Flops clocked a cycle, mean              under 5%  24.7% of 142,085
+   Flops clocked a cycle, worst cycle       none      24.7%
+   Flops clocked in every cycle             none      34,997
+   Of these, without a clock gate cell      none      34,837 (32,768 in the
+                                                      occupancy bitmap)
+   RAM macro enables                        0         0 of 340 macros
+   RAM wrapper accesses (RTL run)           0         0
+   ======================================== ========= =====================
 
 Running
 =======
@@ -206,8 +521,31 @@ the file list, ``--top hsm_tb_top``, a seed and ``+TEST=name``. Under
 Verilator the testbench builds with ``--binary --timing``, and a run needs a
 raised error limit, because Verilator stops at the first ``$error``. Plusargs
 ``+MESSAGES``, ``+READY`` and ``+WATCHDOG`` change the stream length, the
-output ready percentage and the cycle limit. The long random runs of
+output ready percentage and the cycle limit, and ``+PHASE_PERCENT`` mixes
+random phase changes into the random stream (5% by default in
+``auction_random``, none elsewhere). The long random runs of
 200,000 messages are listed in ``dv/tests/long.list`` and run by
 ``make test-long`` outside continuous integration. All five seeds pass, with
 about 190,000 messages released each (the rest are heartbeats) and about
 347,000 reports and 279,000 updates compared.
+
+The five runs with phase changes (``long_auction_random_s1`` to ``s5``)
+change the phase of an instrument in 1% of the messages, ``s5`` on four
+lanes. The following table gives the runs made so far.
+
+.. table:: Long runs with phase changes
+
+   ======================== ======== ========= ========== ======== ======= =======
+   Run                      Released Uncrosses With       Uncross  Reports Updates
+                                               volume     fills
+   ======================== ======== ========= ========== ======== ======= =======
+   long_auction_random_s1   189,909  3,580     1,803      5,411    291,659 236,960
+   long_auction_random_s2   190,085  3,333     1,911      5,338    282,292 229,808
+   long_auction_random_s3   190,056  3,855     2,193      7,110    301,145 258,320
+   long_auction_random_s4   190,187  3,464     1,809      4,916    281,793 229,270
+   long_auction_random_s5   190,061  3,241     1,704      5,178    280,390 225,575
+   ======================== ======== ========= ========== ======== ======= =======
+
+All five passed. They ran before the router fix that
+``top_auction_walk_gaps`` checks, and the four-lane run ``s5`` never met
+that stall, which four-lane runs of 5,000 messages with other seeds did.

@@ -199,7 +199,10 @@ def main():
     settings = simulator_settings()
     known = parse_known_issues(root)
     for name in sorted(set(known) - set(tests)):
-        print(f"known issue names no test: {name}")
+        if name.startswith("make "):
+            print(f"known issue, missed target: {name} ({known[name]})")
+        else:
+            print(f"known issue names no test: {name}")
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
         futures = {pool.submit(run_test, t, root, settings): t for t in selected}

@@ -58,6 +58,8 @@ class hsm_tb_book_model;
   int reject_count[32];
   int cancel_count[8];
   int fill_count;
+  int uncross_count;
+  longint uncross_volume;
 
   function new(hsm_tb_config config_);
     this.config_ = config_;
@@ -74,6 +76,8 @@ class hsm_tb_book_model;
     updates.delete();
     report_seq = 0;
     md_seq = 0;
+    uncross_count = 0;
+    uncross_volume = 0;
     for (int i = 0; i < INSTRUMENTS; i++) begin
       phase[i] = config_.instr_phase[i];
       reference[i] = config_.instr_ref[i];
@@ -98,7 +102,8 @@ class hsm_tb_book_model;
     if (report.kind == RPT_CANCELLED) cancel_count[report.reason]++;
   endfunction
 
-  function void emit_md(int kind, int instrument, bit side, int price, int quantity, int new_phase = 0);
+  function void emit_md(int kind, int instrument, bit side, int price, int quantity, int new_phase = 0,
+                        int imbalance = 0, bit auction = 0);
     md_t update = '0;
     update.kind        = 4'(kind);
     update.global_seq  = seq;
@@ -108,6 +113,8 @@ class hsm_tb_book_model;
     update.price       = 32'(price);
     update.quantity    = 32'(quantity);
     update.phase       = 2'(new_phase);
+    update.imbalance   = 32'(imbalance);
+    update.auction     = auction;
     update.channel_seq = 64'(md_seq++);
     updates.push_back(update);
   endfunction
@@ -477,72 +484,165 @@ class hsm_tb_book_model;
     foreach (picked[i]) cancel_resting(picked[i], reason, '0);
   endfunction
 
-  // Uncross of one instrument on entry to OPEN
-  function void uncross(int instrument);
-    int best_volume = 0;
-    int best_imbalance = 0;
-    int best_distance = 0;
-    int best_price = -1;
-    int reference_level = reference[instrument] - config_.instr_base[instrument];
-    for (int level = 0; level < LEVELS; level++) begin
-      int bids = 0;
-      int asks = 0;
-      int volume, imbalance, distance;
-      for (int l = level; l < LEVELS; l++) begin
-        int key = book_key(instrument, 0, l);
-        if (book.exists(key)) for (int i = 0; i < book[key].size(); i++) bids += book[key][i].open;
-      end
-      for (int l = 0; l <= level; l++) begin
-        int key = book_key(instrument, 1, l);
-        if (book.exists(key)) for (int i = 0; i < book[key].size(); i++) asks += book[key][i].open;
-      end
-      volume = bids < asks ? bids : asks;
-      imbalance = bids > asks ? bids - asks : asks - bids;
-      distance = level > reference_level ? level - reference_level : reference_level - level;
-      if (volume == 0) continue;
-      if (best_price < 0 || volume > best_volume ||
-          (volume == best_volume && imbalance < best_imbalance) ||
-          (volume == best_volume && imbalance == best_imbalance && distance < best_distance)) begin
-        best_volume = volume;
-        best_imbalance = imbalance;
+  // --------------------------------------------------------------------------
+  // Uncross
+  // --------------------------------------------------------------------------
+  function longint open_total(int instrument, bit side, int level);
+    int key = book_key(instrument, side, level);
+    longint total = 0;
+    if (book.exists(key)) for (int i = 0; i < book[key].size(); i++) total += book[key][i].open;
+    return total;
+  endfunction
+
+  // Price rule over every level of the band, level -1 when nothing crosses
+  function void uncross_price(int instrument, output int level, output longint volume,
+                              output longint imbalance, output bit surplus);
+    longint demand[LEVELS];
+    longint supply[LEVELS];
+    longint best_distance = 0;
+    longint reference_price = longint'(reference[instrument]);
+    longint running = 0;
+    level = -1;
+    volume = 0;
+    imbalance = 0;
+    surplus = 0;
+
+    for (int p = LEVELS - 1; p >= 0; p--) begin
+      running += open_total(instrument, 0, p);
+      demand[p] = running;
+    end
+    running = 0;
+    for (int p = 0; p < LEVELS; p++) begin
+      running += open_total(instrument, 1, p);
+      supply[p] = running;
+    end
+
+    // Ascending scan with strict comparisons leaves the lower price on a full tie
+    for (int p = 0; p < LEVELS; p++) begin
+      longint executable = demand[p] < supply[p] ? demand[p] : supply[p];
+      longint difference = demand[p] > supply[p] ? demand[p] - supply[p] : supply[p] - demand[p];
+      longint price = longint'(config_.instr_base[instrument]) + p;
+      longint distance = price > reference_price ? price - reference_price : reference_price - price;
+      if (executable == 0) continue;
+      if (level < 0 || executable > volume ||
+          (executable == volume && difference < imbalance) ||
+          (executable == volume && difference == imbalance && distance < best_distance)) begin
+        level = p;
+        volume = executable;
+        imbalance = difference;
         best_distance = distance;
-        best_price = level;
+        surplus = supply[p] > demand[p];
       end
     end
-    if (best_price < 0) begin
+  endfunction
+
+  // One side of a fill: the order leaves, or an iceberg refreshes at the tail
+  function void settle_uncross_fill(hsm_tb_order order);
+    if (order.open == 0) begin
+      unlink(order);
+      free_slot(order);
+    end else if (order.shown == 0) begin
+      unlink(order);
+      order.shown = order.display < order.open ? order.display : order.open;
+      append(order);
+    end
+  endfunction
+
+  function void uncross(int instrument);
+    int level;
+    longint volume, imbalance, remaining;
+    bit surplus;
+    int price;
+    int bid_last = -1;
+    int offer_last = -1;
+    hsm_tb_order bids_in[$], offers_in[$];
+    int bids_before[$], offers_before[$];
+
+    uncross_price(instrument, level, volume, imbalance, surplus);
+    uncross_count++;
+    if (level < 0) begin
       emit_md(MD_AUCTION, instrument, 0, reference[instrument], 0);
       return;
     end
-    emit_md(MD_AUCTION, instrument, 0, config_.instr_base[instrument] + best_price, best_volume);
-    while (best_volume > 0) begin
+    price = config_.instr_base[instrument] + level;
+    emit_md(MD_AUCTION, instrument, surplus, price, int'(volume), 0, int'(imbalance));
+    uncross_volume += volume;
+    snapshot_crossing(instrument, level, bids_in, offers_in, bids_before, offers_before);
+
+    // Allocation, head of best bid against head of best offer
+    remaining = volume;
+    while (remaining > 0) begin
       int bid_level = best_level(instrument, 0);
-      int ask_level = best_level(instrument, 1);
-      hsm_tb_order bid = book[book_key(instrument, 0, bid_level)][0];
-      hsm_tb_order ask = book[book_key(instrument, 1, ask_level)][0];
-      int quantity = bid.open < ask.open ? bid.open : ask.open;
-      int price = config_.instr_base[instrument] + best_price;
-      if (quantity > best_volume) quantity = best_volume;
-      bid.open -= quantity;
-      bid.filled += quantity;
-      ask.open -= quantity;
-      ask.filled += quantity;
-      if (bid.shown > bid.open) bid.shown = bid.open;
-      if (ask.shown > ask.open) ask.shown = ask.open;
-      report_fill(bid, 1, quantity, price);
-      report_fill(ask, 0, quantity, price);
-      emit_md(MD_TRADE, instrument, 0, price, quantity);
-      touch(bid);
-      touch(ask);
-      best_volume -= quantity;
-      if (bid.open == 0) begin
-        unlink(bid);
-        free_slot(bid);
-        publish_level(instrument, 0, bid_level);
+      int offer_level = best_level(instrument, 1);
+      hsm_tb_order bid, offer;
+      int quantity;
+      if (bid_level < level || offer_level < 0 || offer_level > level) begin
+        $error("model: uncross of instrument %0d ran out of orders with %0d left", instrument, remaining);
+        errors++;
+        return;
       end
-      if (ask.open == 0) begin
-        unlink(ask);
-        free_slot(ask);
-        publish_level(instrument, 1, ask_level);
+      bid = book[book_key(instrument, 0, bid_level)][0];
+      offer = book[book_key(instrument, 1, offer_level)][0];
+      quantity = bid.shown < offer.shown ? bid.shown : offer.shown;
+      if (longint'(quantity) > remaining) quantity = int'(remaining);
+      bid.open     -= quantity;
+      bid.shown    -= quantity;
+      bid.filled   += quantity;
+      offer.open   -= quantity;
+      offer.shown  -= quantity;
+      offer.filled += quantity;
+      remaining    -= quantity;
+      report_fill(bid, 0, quantity, price);
+      report_fill(offer, 0, quantity, price);
+      emit_md(MD_TRADE, instrument, 0, price, quantity, 0, 0, 1);
+      fill_count++;
+      touch(bid);
+      touch(offer);
+      bid_last = bid_level;
+      offer_last = offer_level;
+      settle_uncross_fill(bid);
+      settle_uncross_fill(offer);
+      if (!level_occupied(instrument, 0, bid_level)) publish_level(instrument, 0, bid_level);
+      if (!level_occupied(instrument, 1, offer_level)) publish_level(instrument, 1, offer_level);
+    end
+    if (level_occupied(instrument, 0, bid_last)) publish_level(instrument, 0, bid_last);
+    if (level_occupied(instrument, 1, offer_last)) publish_level(instrument, 1, offer_last);
+    check_allocation(level, volume, bids_in, bids_before, 0);
+    check_allocation(level, volume, offers_in, offers_before, 1);
+  endfunction
+
+  // Resting orders at the uncross price or better, with their open quantity
+  function void snapshot_crossing(int instrument, int level, ref hsm_tb_order bids[$], ref hsm_tb_order offers[$],
+                                  ref int bids_open[$], ref int offers_open[$]);
+    for (int p = 0; p < LEVELS; p++) begin
+      int bid_key = book_key(instrument, 0, p);
+      int offer_key = book_key(instrument, 1, p);
+      if (p >= level && book.exists(bid_key)) for (int i = 0; i < book[bid_key].size(); i++) begin
+        bids.push_back(book[bid_key][i]);
+        bids_open.push_back(book[bid_key][i].open);
+      end
+      if (p <= level && book.exists(offer_key)) for (int i = 0; i < book[offer_key].size(); i++) begin
+        offers.push_back(book[offer_key][i]);
+        offers_open.push_back(book[offer_key][i].open);
+      end
+    end
+  endfunction
+
+  // The side with the smaller total at the uncross price fills in full, and
+  // the other side's better-priced orders fill in full unless they alone
+  // exceed the volume
+  function void check_allocation(int level, longint volume, hsm_tb_order crossing[$], int opening[$], bit side);
+    longint total = 0, better = 0;
+    foreach (crossing[i]) begin
+      total += opening[i];
+      if (crossing[i].level != level) better += opening[i];
+    end
+    foreach (crossing[i]) begin
+      bit full = total == volume || (crossing[i].level != level && better <= volume);
+      if (full && crossing[i].open != 0) begin
+        $error("model: uncross left %0d of order %0h on side %0d at level %0d (side total %0d, better %0d, volume %0d)",
+               crossing[i].open, crossing[i].id, side, crossing[i].level, total, better, volume);
+        errors++;
       end
     end
   endfunction

@@ -150,6 +150,7 @@ class hsm_tb_env;
     md_monitor.cycles.delete();
     journal.reset();
     sequencer.reset();
+    sequencer.clear_events();
   endfunction
 
   // --------------------------------------------------------------------------
@@ -160,11 +161,15 @@ class hsm_tb_env;
     entry[11:0] = 12'(config_.sess_firm[session]);
     entry[12]   = config_.sess_priv_control[session];
     entry[13]   = config_.sess_priv_firm[session];
+    entry[35:16]  = 20'(config_.sess_interval[session]);
+    entry[63:36]  = 28'(config_.sess_depth[session]);
+    entry[127:64] = config_.sess_tat[session];
     apb.write(REG_SESS_INDEX, session);
     for (int w = 0; w < 4; w++) apb.write(REG_SESS_DATA0 + 4 * w, entry[32*w+:32]);
     apb.write(REG_SESS_FLAGS, {29'd0, config_.sess_killed[session], config_.sess_enabled[session],
                                config_.sess_configured[session]});
     apb.write(REG_SESS_CMD, 2);
+    sequencer.note_session_write(session, sys.monitor_cb.cycle);
   endtask
 
   task write_instrument(int instrument, bit expect_error = 0);
@@ -240,10 +245,10 @@ class hsm_tb_env;
   task drain(int quiet_cycles = 400, longint limit = 2_000_000);
     longint start = sys.monitor_cb.cycle;
     int quiet = 0;
+    int last_reports = -1, last_md = -1, last_bursts = -1;
     // A mass-cancel scan that matches nothing is silent for up to
     // 17 x LANE_SLOTS / 64 cycles, so quiet must outlast it
     if (quiet_cycles < config_.lane_slots / 3 + 200) quiet_cycles = config_.lane_slots / 3 + 200;
-    int last_reports = -1, last_md = -1, last_bursts = -1;
     while (quiet < quiet_cycles) begin
       @(sys.monitor_cb);
       move_bursts();
@@ -276,17 +281,16 @@ class hsm_tb_env;
     accepted_t merged[$];
     logic [255:0] records[$];
 
-    // Ingress in port order
-    sequencer.reset();
-    foreach (ports[p])
-      foreach (ports[p].log[i]) begin
-        coverage.sample_message(int'(ports[p].log[i].msg.kind));
-        void'(sequencer.ingress(ports[p].log[i]));
-      end
-
-    // Release order from the journal
+    // Ingress in port order, with injected kills placed from the journal
     move_bursts();
     journal.stream(records);
+    sequencer.reset(1);
+    foreach (ports[p]) begin
+      foreach (ports[p].log[i]) coverage.sample_message(int'(ports[p].log[i].msg.kind));
+      sequencer.replay_port(p, ports[p].log, records);
+    end
+
+    // Release order from the journal
     sequencer.check_release(records, released, released_late);
     begin
       longint release_cycles[$];
@@ -373,9 +377,10 @@ class hsm_tb_env;
     $display("%s: %0d messages released, %0d reports, %0d updates, %0d journal bursts, %0d open orders",
              name, released.size(), report_monitor.beats.size(), md_monitor.beats.size(), dram.bursts_seen,
              book.open_orders());
-    $display("%s: coverage messages %0.0f%%, rejects %0.0f%%, cancels %0.0f%%, phases %0.0f%%, fills %0.0f%%, full ports %0.0f%%, backpressure %0.0f%%",
+    $display("%s: coverage messages %0.0f%%, rejects %0.0f%%, cancels %0.0f%%, phases %0.0f%%, fills %0.0f%%, full ports %0.0f%%, backpressure %0.0f%%, auctions %0.0f%%",
              name, coverage.message_cg.get_coverage(), coverage.reject_cg.get_coverage(),
              coverage.cancel_cg.get_coverage(), coverage.phase_cg.get_coverage(), coverage.fill_cg.get_coverage(),
-             coverage.port_full_cg.get_coverage(), coverage.backpressure_cg.get_coverage());
+             coverage.port_full_cg.get_coverage(), coverage.backpressure_cg.get_coverage(),
+             coverage.auction_cg.get_coverage());
   endfunction
 endclass

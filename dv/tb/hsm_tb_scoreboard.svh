@@ -34,6 +34,8 @@ function automatic string md_diff(md_t got, md_t want);
   if (got.price !== want.price) text = {text, $sformatf(" price %0d/%0d", $signed(got.price), $signed(want.price))};
   if (got.quantity !== want.quantity) text = {text, $sformatf(" quantity %0d/%0d", got.quantity, want.quantity)};
   if (got.phase !== want.phase) text = {text, $sformatf(" phase %0d/%0d", got.phase, want.phase)};
+  if (got.imbalance !== want.imbalance) text = {text, $sformatf(" imbalance %0d/%0d", got.imbalance, want.imbalance)};
+  if (got.auction !== want.auction) text = {text, $sformatf(" auction %0b/%0b", got.auction, want.auction)};
   if (got.reserved !== want.reserved) text = {text, $sformatf(" reserved %0h/%0h", got.reserved, want.reserved)};
   return text;
 endfunction
@@ -50,6 +52,8 @@ class hsm_tb_coverage;
   int levels;
   int port;
   int channel;
+  bit auction_cross;
+  bit auction_side;
 
   covergroup message_cg;
     kind_cp: coverpoint message_kind {
@@ -97,6 +101,17 @@ class hsm_tb_coverage;
     }
   endgroup
 
+  covergroup auction_cg;
+    cross_cp: coverpoint auction_cross {
+      bins none = {0};
+      bins volume = {1};
+    }
+    side_cp: coverpoint auction_side iff (auction_cross) {
+      bins bid = {0};
+      bins offer = {1};
+    }
+  endgroup
+
   covergroup port_full_cg;
     port_cp: coverpoint port {
       bins port[] = {[0:15]};
@@ -118,6 +133,7 @@ class hsm_tb_coverage;
     cancel_cg = new();
     phase_cg = new();
     fill_cg = new();
+    auction_cg = new();
     port_full_cg = new();
     backpressure_cg = new();
   endfunction
@@ -142,6 +158,11 @@ class hsm_tb_coverage;
     if (update.kind == MD_PHASE) begin
       phase = int'(update.phase);
       phase_cg.sample();
+    end
+    if (update.kind == MD_AUCTION) begin
+      auction_cross = update.quantity != 0;
+      auction_side = update.side;
+      auction_cg.sample();
     end
   endfunction
 

@@ -26,6 +26,9 @@ class hsm_tb_config;
   int sess_firm[4096];
   bit sess_priv_control[4096];
   bit sess_priv_firm[4096];
+  int sess_interval[4096];
+  int sess_depth[4096];
+  logic [63:0] sess_tat[4096];
 
   // Instrument table
   bit instr_configured[INSTRUMENTS];
@@ -42,6 +45,16 @@ class hsm_tb_config;
     sess_firm[session]         = firm;
     sess_priv_control[session] = priv_control;
     sess_priv_firm[session]    = priv_firm;
+    sess_interval[session]     = 0;
+    sess_depth[session]        = 0;
+    sess_tat[session]          = 0;
+  endfunction
+
+  // Interval and depth in 16 ns units, tat in ns
+  function void set_throttle(int session, int interval, int depth, logic [63:0] tat = 0);
+    sess_interval[session] = interval;
+    sess_depth[session]    = depth;
+    sess_tat[session]      = tat;
   endfunction
 
   function void add_instrument(int instrument, int lane, int local_index, int base, int reference, int phase);
@@ -74,7 +87,25 @@ typedef struct {
   bit     in_window;
   bit     must_be_late;
   bit     released;
+  bit     injected;
 } queued_t;
+
+// Session entry written through the table window, applied in replay
+typedef struct {
+  longint      cycle;
+  int          session;
+  bit          configured;
+  bit          enabled;
+  bit          killed;
+  int          interval;
+  int          depth;
+  logic [63:0] tat;
+} session_write_t;
+
+typedef struct {
+  longint cycle;
+  int     session;
+} apb_kill_t;
 
 // ----------------------------------------------------------------------------
 // Ingress and sequencer model
@@ -82,24 +113,82 @@ typedef struct {
 class hsm_tb_sequencer_model;
   hsm_tb_config config_;
   logic [63:0] watermark[PORTS];
-  bit killed[4096];
   int ingress_latency_ns = 12;
   queued_t queued[$];
   int by_client[logic [47:0]];
+  int by_record[int];
   int heartbeats;
   int heartbeats_dropped;
+  int injected_below_frontier;
   int errors;
+
+  // Session state as the ports hold it
+  bit configured[4096];
+  bit enabled[4096];
+  bit killed[4096];
+  int interval[4096];
+  int depth[4096];
+  logic [63:0] tat[4096];
+
+  // Table writes and KILL_SESSION writes since the last engine reset
+  session_write_t session_writes[$];
+  apb_kill_t apb_kills[$];
+  int kill_inject_cycles = 16;
 
   function new(hsm_tb_config config_);
     this.config_ = config_;
     reset();
   endfunction
 
-  function void reset();
+  // An engine reset leaves every session unconfigured until the table
+  // writes are replayed, and the traffic shadow starts from the table itself
+  function void reset(bit after_engine_reset = 0);
     foreach (watermark[p]) watermark[p] = 0;
-    foreach (killed[s]) killed[s] = config_.sess_killed[s];
+    for (int s = 0; s < 4096; s++) begin
+      configured[s] = after_engine_reset ? 0 : config_.sess_configured[s];
+      enabled[s]    = after_engine_reset ? 0 : config_.sess_enabled[s];
+      killed[s]     = after_engine_reset ? 0 : config_.sess_killed[s];
+      interval[s]   = after_engine_reset ? 0 : config_.sess_interval[s];
+      depth[s]      = after_engine_reset ? 0 : config_.sess_depth[s];
+      tat[s]        = after_engine_reset ? 0 : config_.sess_tat[s];
+    end
     queued.delete();
     by_client.delete();
+    by_record.delete();
+  endfunction
+
+  function void clear_events();
+    session_writes.delete();
+    apb_kills.delete();
+  endfunction
+
+  function void note_session_write(int session, longint cycle);
+    session_write_t write;
+    write.cycle      = cycle;
+    write.session    = session;
+    write.configured = config_.sess_configured[session];
+    write.enabled    = config_.sess_enabled[session];
+    write.killed     = config_.sess_killed[session];
+    write.interval   = config_.sess_interval[session];
+    write.depth      = config_.sess_depth[session];
+    write.tat        = config_.sess_tat[session];
+    session_writes.push_back(write);
+  endfunction
+
+  function void note_apb_kill(int session, longint cycle);
+    apb_kill_t kill;
+    kill.cycle   = cycle;
+    kill.session = session;
+    apb_kills.push_back(kill);
+  endfunction
+
+  function void apply_write(session_write_t write);
+    configured[write.session] = write.configured;
+    enabled[write.session]    = write.enabled;
+    killed[write.session]     = write.killed;
+    interval[write.session]   = write.interval;
+    depth[write.session]      = write.depth;
+    tat[write.session]        = write.tat;
   endfunction
 
   function int check_fields(msg_t msg, int port);
@@ -124,6 +213,20 @@ class hsm_tb_sequencer_model;
     return R_ACCEPTED;
   endfunction
 
+  // Token bucket kept as the time at which it is full again, in 70-bit
+  // signed arithmetic so that no difference of two 64-bit times wraps
+  function bit take_token(int session, logic [63:0] timestamp);
+    logic signed [69:0] now, full_at, spacing, limit, backlog;
+    now     = $signed({6'd0, timestamp});
+    full_at = $signed({6'd0, tat[session]});
+    spacing = 70'(16) * 70'(interval[session]);
+    limit   = 70'(16) * 70'(depth[session]);
+    backlog = full_at > now ? full_at - now : 70'sd0;
+    if (backlog + spacing > limit) return 0;
+    tat[session] = 64'((full_at > now ? full_at : now) + spacing);
+    return 1;
+  endfunction
+
   // Verdict of one message in its port's order; heartbeats return 0
   function bit ingress(accepted_t entry);
     msg_t msg = entry.msg;
@@ -145,9 +248,9 @@ class hsm_tb_sequencer_model;
 
     if (msg.kind < MSG_ADD || msg.kind > MSG_CONTROL) verdict = R_UNKNOWN_TYPE;
     else if (int'(msg.session[11:8]) != port) verdict = R_WRONG_PORT;
-    else if (!config_.sess_configured[session]) verdict = R_SESSION_UNCONFIGURED;
+    else if (!configured[session]) verdict = R_SESSION_UNCONFIGURED;
     else if (killed[session]) verdict = R_SESSION_KILLED;
-    else if (!config_.sess_enabled[session]) verdict = R_SESSION_DISABLED;
+    else if (!enabled[session]) verdict = R_SESSION_DISABLED;
     else if (msg.timestamp < watermark[port]) verdict = R_TS_BEHIND;
     else if (msg.timestamp > 64'(entry.tod) + 64'(AHEAD_LIMIT)) verdict = R_TS_AHEAD;
     else if (check_fields(msg, port) != R_ACCEPTED) verdict = R_BAD_FIELD;
@@ -156,6 +259,7 @@ class hsm_tb_sequencer_model;
       verdict = R_NO_PRIVILEGE;
     else if ((msg.kind == MSG_ADD || msg.kind == MSG_REPLACE) && int'(msg.quantity) > config_.max_quantity)
       verdict = R_QTY_LIMIT;
+    else if (interval[session] != 0 && !take_token(session, msg.timestamp)) verdict = R_THROTTLED;
 
     // A kill marks its target in port order
     if (verdict == R_ACCEPTED && msg.kind == MSG_CONTROL && msg.action == ACTION_KILL)
@@ -167,17 +271,125 @@ class hsm_tb_sequencer_model;
     item.key_ts     = ts_valid ? msg.timestamp : watermark[port];
     watermark[port] = item.key_ts;
     item.key        = make_key(item.key_ts, port);
-    item.firm       = config_.sess_configured[session] && int'(msg.session[11:8]) == port ?
-                      config_.sess_firm[session] : 0;
-    item.priv_firm  = config_.sess_configured[session] && config_.sess_priv_firm[session];
+    item.firm       = configured[session] && int'(msg.session[11:8]) == port ? config_.sess_firm[session] : 0;
+    item.priv_firm  = configured[session] && config_.sess_priv_firm[session];
     item.accept_tod = entry.tod;
     item.accept_cycle = entry.cycle;
     item.in_window  = ts_valid && entry.tod + ingress_latency_ns <= longint'(msg.timestamp) + config_.hold_window;
     item.released   = 0;
+    item.injected   = 0;
     if (by_client.exists(msg.client_id)) $fatal(1, "stimulus reuses client ID %0h", msg.client_id);
     by_client[msg.client_id] = queued.size();
     queued.push_back(item);
     return 1;
+  endfunction
+
+  // A KILL_SESSION kill as its port queues it: no check, the watermark as
+  // its timestamp, never late
+  function void inject_kill(int port, int target, longint cycle, int record);
+    queued_t item;
+    msg_t msg = '0;
+    msg.kind      = 4'(MSG_CONTROL);
+    msg.session   = 12'(target);
+    msg.action    = 2'(ACTION_KILL);
+    msg.order_id  = 32'(target);
+    msg.injected  = 1'b1;
+    msg.timestamp = watermark[port];
+    killed[target] = 1;
+    item = '{default: 0};
+    item.msg          = msg;
+    item.port         = port;
+    item.verdict      = R_ACCEPTED;
+    item.key_ts       = watermark[port];
+    item.key          = make_key(watermark[port], port);
+    item.firm         = configured[target] ? config_.sess_firm[target] : 0;
+    item.priv_firm    = configured[target] && config_.sess_priv_firm[target];
+    item.accept_tod   = 0;
+    item.accept_cycle = cycle;
+    item.in_window    = 1;
+    item.injected     = 1;
+    by_record[record] = queued.size();
+    queued.push_back(item);
+  endfunction
+
+  function void place_kill(int port, apb_kill_t kill, msg_t record, int index, longint next_cycle,
+                            longint previous_cycle);
+    if (int'(record.session) != kill.session) begin
+      $error("sequencer: port %0d injected a kill of session %0h, expected %0h", port, record.session, kill.session);
+      errors++;
+    end
+    if (next_cycle >= 0 && next_cycle < kill.cycle - 2) begin
+      $error("sequencer: injected kill of session %0h placed before a beat accepted at cycle %0d, written at cycle %0d",
+             kill.session, next_cycle, kill.cycle);
+      errors++;
+    end
+    if (previous_cycle > kill.cycle + kill_inject_cycles) begin
+      $error("sequencer: injected kill of session %0h placed after a beat accepted at cycle %0d, written at cycle %0d",
+             kill.session, previous_cycle, kill.cycle);
+      errors++;
+    end
+    inject_kill(port, kill.session, kill.cycle, index);
+  endfunction
+
+  // Replay one port's handshakes with the table writes and KILL_SESSION
+  // kills in between. The journal keeps each port's own order, so the
+  // records of the port before an injected kill give its place among the
+  // queued beats. Among heartbeats it goes where the watermark equals its
+  // timestamp. The place must lie within kill_inject_cycles of the write.
+  function void replay_port(int port, accepted_t log[$], logic [255:0] records[$]);
+    bit mine[logic [47:0]];
+    int inject_record[$];
+    int inject_after[$];
+    apb_kill_t kills[$];
+    int next_write = 0;
+    int next_kill = 0;
+    int queued_beats = 0;
+    int count = 0;
+
+    foreach (log[i]) mine[log[i].msg.client_id] = 1;
+    foreach (records[n]) begin
+      msg_t record = records[n];
+      if (record.injected && int'(record.session[11:8]) == port) begin
+        inject_record.push_back(n);
+        inject_after.push_back(count);
+      end else if (mine.exists(record.client_id)) begin
+        count++;
+      end
+    end
+    foreach (apb_kills[k]) if (apb_kills[k].session / 256 == port) kills.push_back(apb_kills[k]);
+    if (kills.size() != inject_record.size()) begin
+      $error("sequencer: port %0d took %0d KILL_SESSION writes but journaled %0d injected kills", port,
+             kills.size(), inject_record.size());
+      errors++;
+    end
+
+    for (int i = 0; i <= log.size(); i++) begin
+      // Table writes and injected kills that belong before this handshake,
+      // in the order of their APB writes
+      forever begin
+        bit write_due = next_write < session_writes.size() &&
+                        (i == log.size() || session_writes[next_write].cycle < log[i].cycle);
+        bit kill_due = 0;
+        if (next_kill < inject_record.size() && next_kill < kills.size() && inject_after[next_kill] == queued_beats) begin
+          msg_t record = records[inject_record[next_kill]];
+          bit last_place = i == log.size() || log[i].msg.kind != MSG_HEARTBEAT;
+          bit after_write = i == log.size() || log[i].cycle >= kills[next_kill].cycle - 2;
+          kill_due = last_place || (after_write && record.timestamp == watermark[port]);
+        end
+        if (write_due && (!kill_due || session_writes[next_write].cycle < kills[next_kill].cycle)) begin
+          if (session_writes[next_write].session / 256 == port) apply_write(session_writes[next_write]);
+          next_write++;
+        end else if (kill_due) begin
+          place_kill(port, kills[next_kill], records[inject_record[next_kill]], inject_record[next_kill],
+                     i < log.size() ? log[i].cycle : -1, i > 0 ? log[i-1].cycle : -1);
+          next_kill++;
+        end else begin
+          break;
+        end
+      end
+
+      if (i < log.size() && ingress(log[i])) queued_beats++;
+    end
   endfunction
 
   // A message that entered after a younger message had already reported
@@ -216,25 +428,30 @@ class hsm_tb_sequencer_model;
     int   late_count = 0;
     order.delete();
     late.delete();
+    injected_below_frontier = 0;
     foreach (queued[i]) queued[i].released = 0;
     foreach (records[n]) begin
       msg_t record = records[n];
       msg_t expected;
       int index;
       bit is_late;
-      if (!by_client.exists(record.client_id)) begin
+      if (record.injected && by_record.exists(n)) begin
+        index = by_record[n];
+      end else if (!by_client.exists(record.client_id)) begin
         $error("sequencer: record %0d (client %0h) matches no message sent", n, record.client_id);
         errors++;
         continue;
+      end else begin
+        index = by_client[record.client_id];
       end
-      index = by_client[record.client_id];
       if (queued[index].released) begin
         $error("sequencer: record %0d repeats client %0h", n, record.client_id);
         errors++;
         continue;
       end
       queued[index].released = 1;
-      is_late = any && queued[index].key < frontier;
+      is_late = any && queued[index].key < frontier && !queued[index].injected;
+      if (any && queued[index].key < frontier && queued[index].injected) injected_below_frontier++;
       if (!any || queued[index].key > frontier) frontier = queued[index].key;
       any = 1;
       late_count += is_late;

@@ -277,7 +277,10 @@ class hsm_tb_tests;
     env.dram.w_ready_percent = aw_ready;
     env.dram.b_delay_max = b_delay;
     env.configure();
-    traffic.restart(now_ns() + 300, seed, timing_seed);
+
+    // The stream starts at a fixed time, so both runs send equal timestamps
+    // however long the configuration took
+    traffic.restart(start_tod + 20000, seed, timing_seed);
     traffic.skew_max_ns = 250;
     for (int i = 0; i < messages; i++) begin
       traffic.random_message();

@@ -33,6 +33,7 @@ class hsm_tb_traffic;
   int fok_percent       = 6;
   int market_percent    = 3;
   int post_only_percent = 6;
+  int phase_percent     = 0;
   int messages_sent;
 
   function new(hsm_tb_env env, bit [63:0] stream_seed, bit [63:0] timing_seed);
@@ -44,6 +45,7 @@ class hsm_tb_traffic;
     shadow_book = new(config_);
     shadow_book.check_invariants = 0;
     client_tag = 64'h1000;
+    void'($value$plusargs("PHASE_PERCENT=%d", phase_percent));
   endfunction
 
   // Restart the stream at the current time of day
@@ -291,12 +293,28 @@ class hsm_tb_traffic;
       return;
     end
     roll -= mass_percent;
+    // Skipped when off, so streams without phase changes stay as they were
+    if (phase_percent > 0 && roll < phase_percent) begin
+      random_phase(port);
+      return;
+    end
+    roll -= phase_percent;
     if (roll < control_percent) begin
       int instrument = random.below(instruments);
       send(control(port * 256, ACTION_REFERENCE, instrument, 0, 0, base(instrument) + random.range(100, 150)), port);
       return;
     end
     random_add(port, session);
+  endfunction
+
+  // Phase change of one of the first eight instruments, so that each of them
+  // often goes through a call phase and back, now and then of all of them
+  function void random_phase(int port);
+    int roll = random.below(100);
+    int phase = roll < 40 ? PHASE_OPEN : roll < 65 ? PHASE_PREOPEN : roll < 85 ? PHASE_HALTED : PHASE_CLOSED;
+    bit all = random.chance(5);
+    int instrument = random.below(instruments < 8 ? instruments : 8);
+    send(control(port * 256, ACTION_PHASE, all ? 0 : instrument, all, phase), port);
   endfunction
 
   // Heartbeats on every port up to the current stream time

@@ -110,7 +110,8 @@ typedef struct packed {
   logic [31:0] price;
   logic [63:0] timestamp;
   logic [15:0] display;
-  logic [3:0]  reserved;
+  logic [2:0]  reserved;
+  logic        injected;
   logic [1:0]  phase;
   logic [1:0]  action;
   logic        scope;
@@ -150,7 +151,9 @@ typedef struct packed {
 // Market-data update, one beat
 // ----------------------------------------------------------------------------
 typedef struct packed {
-  logic [45:0] reserved;
+  logic [12:0] reserved;
+  logic        auction;
+  logic [31:0] imbalance;
   logic [1:0]  phase;
   logic [31:0] quantity;
   logic [31:0] price;

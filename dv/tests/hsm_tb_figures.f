@@ -1,0 +1,2 @@
+-f dv/tests/hsm_tb.f
+dv/tb/hsm_tb_lane_probe.sv
