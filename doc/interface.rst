@@ -295,10 +295,11 @@ a token when
 ``max(tat - t, 0) + I <= L``
 
 with every quantity taken exactly, as a signed value of at least 66 bits.
-The message is then accepted and ``tat`` becomes ``max(tat, t) + I``.
-Otherwise it is rejected with THROTTLED and ``tat`` keeps its value. A
-message rejected by an earlier check neither takes a token nor changes
-``tat``, and heartbeats never reach the check.
+The message is then accepted and ``tat`` becomes ``max(tat, t) + I``,
+kept modulo 2^64 in its 64-bit field. Otherwise it is rejected with
+THROTTLED and ``tat`` keeps its value. A message rejected by an earlier
+check neither takes a token nor changes ``tat``, and heartbeats never
+reach the check.
 
 In token terms, the bucket holds ``(L - max(tat - t, 0)) / I`` tokens at
 time ``t``: it refills at one token per ``I`` nanoseconds of message
@@ -505,8 +506,8 @@ Control messages
 A set-phase control message for one instrument acknowledges with a
 control report and publishes a phase update. Each enabled lane sees the
 change as a barrier in sequence order. When an instrument enters OPEN from
-another phase, its lane runs the uncross of that instrument first (not yet
-built, see the last section). An all-instruments change applies to every
+another phase, its lane runs the uncross of that instrument first (see
+the Auction section). An all-instruments change applies to every
 configured instrument, in ascending instrument order, and publishes one
 phase update per instrument whose phase changes. A set-reference message
 acknowledges and publishes a reference update. A kill acknowledges with a
@@ -782,7 +783,8 @@ reading LO latches HI. The following table gives the map.
    0x000   ID                  RO     0x48534D45 Block identifier
    0x004   CTRL                RW     0          [0] RUN
    0x008   STATUS              RO     ..         [0] IDLE, RUN low and every unit drained;
-                                                 [1] JRN_ERROR
+                                                 [1] JRN_ERROR; [2] JRN_IDLE, the journal
+                                                 holds no record
    0x00C   PORT_ENABLE         RW     0          [15:0] one bit a port
    0x010   LANE_ENABLE         RW     0          [3:0] one bit a lane
    0x014   HOLD_WINDOW         RW     0          [12:0] ns
@@ -826,7 +828,7 @@ reading LO latches HI. The following table gives the map.
    0x130   CNT_FILLS           RO     0          Fills
    0x138   CNT_MD_UPDATES      RO     0          Market-data updates sent
    0x200   PORT_CNT            RO     0          Per-port counters, see below
-   0x400   LANE_CNT            RO     0          Per-lane counters, see below
+   0x400   LANE_CNT            RO     ..         Per-lane counters, see below
    ======= =================== ====== ========== =========================================
 
 Each port p has four 64-bit counters at ``0x200 + 0x20 x p`` and each lane
@@ -872,7 +874,8 @@ The session entry is a 128-bit word. The following table gives its fields.
    ============= ========= ==================================================
 
 SESS_CMD and INSTR_CMD hold PREADY low until the table has been read or
-written, and every other access completes without a wait state. The engine
+written. Every read, and every write at 0x200 or above, takes exactly one
+wait state, and every other write completes without one. The engine
 is stopped when CTRL.RUN is low and the sequencer, the router, the merger
 and every port are idle, which STATUS.IDLE shows. The journal may still be
 writing records then, and JRN_COMMIT shows its progress. Counters lag their
@@ -886,8 +889,9 @@ PORT_ENABLE, a lane by LANE_ENABLE, and the journal writer and the two
 output channels by ACTIVITY. A unit whose enable is low keeps every RAM
 deselected and holds every flop, except that a port still injects a
 pending kill. PORT_ENABLE may change at any time, with the effect given in
-the ingress section. LANE_ENABLE and ACTIVITY may change only while the
-engine is stopped (STATUS.IDLE). A run with the journal or an output
+the ingress section. LANE_ENABLE may change only while the engine is
+stopped (STATUS.IDLE). An ACTIVITY bit may be set at any time and cleared
+only while the engine is stopped. A run with the journal or an output
 channel disabled stalls the engine at that unit, with nothing lost, until
 the enable is set again. With every port sending heartbeats only, no RAM
 of the engine is enabled.
@@ -942,13 +946,3 @@ one resource.
    JRN_CONSUMER write and the journal        Either value may be used for the next burst. No
    writer                                    unreleased record is overwritten with either.
    ========================================= =====================================================
-
-Not Yet Built
-=============
-
-The following features are specified above but not yet built. Tests that
-need them are listed as known issues.
-
-* Opening and reopening auctions (the uncross on entry to OPEN).
-* Session kill, by control message and by KILL_SESSION.
-* The token-bucket throttle.

@@ -187,16 +187,16 @@ cycle in which it is popped and loaded into the output register. The output
 is visible one cycle later. The figures were measured by the unit tests
 ``seq_latency``, ``seq_rate`` and ``seq_empty_arrival``.
 
-=================================================  ========  ==========
-Case                                               Bound     Measured
-=================================================  ========  ==========
-Horizon release, no empty active port constrains   1         1
-Horizon release after a port empties or re-enables 5         not measured
-Horizon release of a head that arrives at an       5         1 and 5
+===================================================  ========  ==========
+Case                                                 Bound     Measured
+===================================================  ========  ==========
+Horizon release, no empty active port constrains     1         1
+Horizon release after a port empties or re-enables   5         not measured
+Horizon release of a head that arrives at an         5         1 and 5
 empty port
-Time release after the head becomes due            3         3
-Release interval with all 16 ports full            2         2
-=================================================  ========  ==========
+Time release after the head becomes due              3         3
+Release interval with all 16 ports full              2         2
+===================================================  ========  ==========
 
 Note that a head arriving at a port that was empty also waits for the
 horizon minimum when the sampled minimum still holds that port's own
