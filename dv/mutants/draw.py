@@ -233,10 +233,14 @@ def main():
     parser.add_argument("--unit", required=True, help="folder under rtl/")
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--test", required=True, help="test that must kill them")
+    parser.add_argument("--files", default="*.sv",
+                        help="file pattern inside the folder, for a unit that shares one")
+    parser.add_argument("--name", help="unit name in the table, the folder by default")
     args = parser.parse_args()
+    unit = args.name or args.unit
 
     unit_dir = ROOT / "rtl" / args.unit
-    files = sorted(p for p in unit_dir.glob("*.sv")
+    files = sorted(p for p in unit_dir.glob(args.files)
                    if not re.search(r"_(chk|bind)\.sv$", p.name))
     if not files:
         sys.exit(f"no RTL files in {unit_dir}")
@@ -276,8 +280,8 @@ def main():
                 candidates[f"{relative}:{number}"] = (kind, text, code, faults)
 
     # Pick lines with shuf, half from control logic
-    unit_rows = sum(1 for r in rows if r["unit"] == args.unit)
-    seed = f"{args.unit}:{unit_rows}"
+    unit_rows = sum(1 for r in rows if r["unit"] == unit)
+    seed = f"{unit}:{unit_rows}"
     want = {"control": (args.count + 1) // 2, "data": args.count // 2}
     chosen = []
     with tempfile.TemporaryDirectory() as workdir:
@@ -286,7 +290,7 @@ def main():
             order = shuffled(keys, f"{seed}:{kind}", Path(workdir)) if keys else []
             chosen += order[:want[kind]]
             if len(order) < want[kind]:
-                print(f"only {len(order)} {kind} lines left in {args.unit}")
+                print(f"only {len(order)} {kind} lines left in {unit}")
 
     # Faults
     next_id = 1 + max((int(r["id"][1:]) for r in rows), default=0)
@@ -296,7 +300,7 @@ def main():
             name, new_code = pick(faults, f"{seed}:{key}")
             new_text = new_code + text[len(code):]
             file, number = key.rsplit(":", 1)
-            row = [f"m{next_id:03d}", args.unit, file, number,
+            row = [f"m{next_id:03d}", unit, file, number,
                    escape(text), escape(new_text), args.test]
             table.write("\t".join(row) + "\n")
             print(f"m{next_id:03d} {kind:7} {name:16} {key}")

@@ -7,7 +7,9 @@
 Each mutant is applied to a copy of rtl/ and dv/ in build/mutants/<id>/.
 A mutant is killed when its test fails by its own check or watchdog. A
 build error, a wall-clock time-out or a line that is gone is no kill and
-fails the run, as does a survivor that waived.txt does not list.
+fails the run, as does a survivor that waived.txt does not list. A survivor
+listed in equivalent.txt passes only if the equivalence checker proves its
+module equal to the clean one again in this run.
 """
 
 import argparse
@@ -15,6 +17,7 @@ import concurrent.futures
 import fnmatch
 import os
 import shutil
+import subprocess
 import sys
 from pathlib import Path
 
@@ -25,11 +28,63 @@ from draw import read_table  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 MAX_WAIVED = 2
+PROOF_SECONDS = 1200
 COPIED = ("rtl", "dv")
 
 VERDICT = {"fail": "killed", "pass": "survived", "build": "not built",
            "timeout": "timeout"}
+
+
+def read_reasons(path):
+    reasons = {}
+    if path.exists():
+        for raw in path.read_text().splitlines():
+            if raw.strip() and not raw.lstrip().startswith("#"):
+                mutant, _, reason = raw.partition("\t")
+                if not reason.strip():
+                    sys.exit(f"{path}: {mutant} has no reason")
+                reasons[mutant.strip()] = reason.strip()
+    return reasons
+
+
+def design_files(root, listing):
+    """Files of a .f list and the lists it includes, in order."""
+    files = []
+    for raw in (root / listing).read_text().splitlines():
+        line = raw.split("//")[0].strip()
+        if line.startswith("-f "):
+            files += design_files(root, line[3:].strip())
+        elif line:
+            files.append(str(root / line))
+    return files
+
+
+def prove_equivalent(row, copy, jobs):
+    """Prove the mutated module equal to the clean one; return (ok, detail)."""
+    module = Path(row["file"]).stem
+    work = copy / "equivalence"
+    work.mkdir(exist_ok=True)
+    sides = []
+    for name, root in (("gold", ROOT), ("gate", copy)):
+        files = design_files(root, "rtl/hsm_macros.f") + design_files(root, "rtl/hsm.f")
+        sides.append(f"[{name}]\nread_slang --ignore-initial {' '.join(files)} --top {module}\n"
+                     f"prep -top {module}\n")
+    # One partition a module keeps the proof to one solver call per module
+    config = "\n".join(sides) + "\n[collect *]\ngroup *\n\n[strategy sat]\nuse sat\ndepth 3\n"
+    (work / "equiv.eqy").write_text(config)
+    try:
+        result = subprocess.run(["eqy", "-f", "equiv.eqy", "-j", str(jobs), "-d", "proof"],
+                                cwd=work, capture_output=True, text=True, timeout=PROOF_SECONDS)
+    except subprocess.TimeoutExpired:
+        return False, "equivalence proof timed out"
+    except FileNotFoundError:
+        return False, "equivalence checker not found"
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        return True, "proved equivalent"
+    return False, f"equivalence not proved (build/mutants/{row['id']}/equivalence/eqy.log)"
 
 
 def read_waivers():
@@ -87,6 +142,10 @@ def run_mutant(row, tests, settings):
     if note is None:
         return "line gone", f"{row['file']}:{row['line']}"
     status, detail, seconds = run_tests.run_test(test, copy, settings, build_check=True)
+    if status == "pass" and row["id"] in read_reasons(EQUIVALENT):
+        proved, detail = prove_equivalent(row, copy, 2)
+        if proved:
+            return "equivalent", " ".join(x for x in (note, detail) if x)
     return VERDICT[status], " ".join(x for x in (note, detail) if x)
 
 
@@ -138,13 +197,13 @@ def main():
         if verdict == "survived" and row["id"] in waivers:
             verdict, detail = "waived", waivers[row["id"]]
         counts[verdict] = counts.get(verdict, 0) + 1
-        if verdict not in ("killed", "waived"):
+        if verdict not in ("killed", "waived", "equivalent"):
             bad += 1
         where = f"{row['file']}:{row['line']}"
         print(f"{row['id']:6} {verdict:10} {row['unit']:10} {where:40} {detail}")
-        if verdict in ("survived", "waived"):
+        if verdict in ("survived", "waived", "equivalent"):
             print(f"       - {row['old'].strip()}\n       + {row['new'].strip()}")
-    order = ["killed", "waived", "survived", "not built", "timeout",
+    order = ["killed", "equivalent", "waived", "survived", "not built", "timeout",
              "line gone", "untested", "no test"]
     summary = ", ".join(f"{counts.get(k, 0)} {k}" for k in order if counts.get(k) or k == "killed")
     print(f"mutants: {len(rows)} run, {summary}")
