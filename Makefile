@@ -57,7 +57,7 @@ ci:
 	exit $$status
 
 check-tools:
-	@for command in verilator slang $(TOOL_COMMANDS); do \
+	@for command in verilator slang eqy yosys $(TOOL_COMMANDS); do \
 	  command -v $$command > /dev/null || { echo "$$command is not on PATH"; exit 1; }; \
 	done
 

@@ -512,6 +512,20 @@ missed (``dv/known_issues.txt``).
    RAM wrapper accesses (RTL run)           0         0
    ======================================== ========= =====================
 
+Mutants
+=======
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults drawn by
+``dv/mutants/draw.py`` with shuf, half of them in control logic, each with
+the test that must catch it. ``make mutants`` applies each fault to a copy
+of the tree and runs that test. A fault that the test does not catch
+needs a new test, a proof of equivalence or a waiver in
+``dv/mutants/waived.txt`` (at most two, each with its reason). A survivor
+listed in ``dv/mutants/equivalent.txt`` counts only when the equivalence
+checker proves the mutated module equal to the clean one in the same run,
+with the whole module taken as one partition. As a control, the same proof
+run on the killed mutant m035 fails.
+
 Running
 =======
 

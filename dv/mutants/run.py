@@ -143,7 +143,7 @@ def run_mutant(row, tests, settings):
         return "line gone", f"{row['file']}:{row['line']}"
     status, detail, seconds = run_tests.run_test(test, copy, settings, build_check=True)
     if status == "pass" and row["id"] in read_reasons(EQUIVALENT):
-        proved, detail = prove_equivalent(row, copy, 2)
+        proved, detail = prove_equivalent(row, copy, 4)
         if proved:
             return "equivalent", " ".join(x for x in (note, detail) if x)
     return VERDICT[status], " ".join(x for x in (note, detail) if x)
