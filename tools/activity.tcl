@@ -7,40 +7,9 @@
 set top     $::env(SYNTH_TOP)
 set out_dir $::env(SYNTH_OUT)
 
-# File list
-proc read_file_list {path} {
-  set files {}
-  set channel [open $path]
-  foreach line [split [read $channel] "\n"] {
-    set line [string trim [regsub {//.*$|#.*$} $line ""]]
-    if {$line eq ""} {
-      continue
-    }
-    if {[regexp {^-f\s+(\S+)$} $line -> nested]} {
-      lappend files {*}[read_file_list $nested]
-    } else {
-      lappend files $line
-    }
-  }
-  close $channel
-  return $files
-}
-
-# Libraries
+# Libraries and sources
 # The integrated clock gates stay usable here, unlike in the main build.
-set_thread_count $::env(SYNTH_THREADS)
-foreach lib $::env(SYNTH_LIBS) {
-  read_liberty $lib
-}
-set_dont_use $::env(SYNTH_DONT_USE)
-set_design_rules -same_polarity
-
-# Sources
-set read_args [list -top $top]
-foreach param $::env(SYNTH_PARAMS) {
-  lappend read_args -parameter $param
-}
-read_rtl {*}$read_args {*}[read_file_list $::env(SYNTH_FILE_LIST)]
+source [file join [file dirname [info script]] design.tcl]
 
 # Constraints
 # prelayout stays unset, so rst_n is timed and the enable of a register

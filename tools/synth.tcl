@@ -4,45 +4,10 @@
 # Settings come from the environment, set by SYNTH_CMD in tools/tools.mk.
 
 set top       $::env(SYNTH_TOP)
-set file_list $::env(SYNTH_FILE_LIST)
 set out_dir   $::env(SYNTH_OUT)
 
-# File list
-# Reads plain paths and nested -f lists, relative to the current folder.
-proc read_file_list {path} {
-  set files {}
-  set channel [open $path]
-  foreach line [split [read $channel] "\n"] {
-    set line [string trim [regsub {//.*$|#.*$} $line ""]]
-    if {$line eq ""} {
-      continue
-    }
-    if {[regexp {^-f\s+(\S+)$} $line -> nested]} {
-      lappend files {*}[read_file_list $nested]
-    } else {
-      lappend files $line
-    }
-  }
-  close $channel
-  return $files
-}
-
-# Libraries
-set_thread_count $::env(SYNTH_THREADS)
-foreach lib $::env(SYNTH_LIBS) {
-  read_liberty $lib
-}
-set_dont_use $::env(SYNTH_DONT_USE)
-
-# Registers keep their polarity, so equivalence checks can pair them
-set_design_rules -same_polarity
-
-# Sources
-set read_args [list -top $top]
-foreach param $::env(SYNTH_PARAMS) {
-  lappend read_args -parameter $param
-}
-read_rtl {*}$read_args {*}[read_file_list $file_list]
+# Libraries and sources
+source [file join [file dirname [info script]] design.tcl]
 
 # Constraints
 # The constraints leave the unbuffered reset untimed while this is set.
