@@ -608,7 +608,10 @@ by the rule before it.
 #. The lower price.
 
 Every level of the band is a candidate, including levels that hold no
-order. ``D`` and ``S`` are sums over at most ``LANE_SLOTS`` orders of at
+order. Because ``D`` never rises and ``S`` never falls from one level to
+the next, the levels of maximum volume form one unbroken range, and so do
+the levels of minimum imbalance within it. The third rule therefore leaves
+exactly one level, and the fourth rule never decides. ``D`` and ``S`` are sums over at most ``LANE_SLOTS`` orders of at
 most 65,535 each, so at the full size they stay below 2^31.
 
 The volume is then allocated in price-time priority. The head order of the
