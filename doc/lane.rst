@@ -133,7 +133,11 @@ The occupancy bitmaps are 131,072 flops a lane at full size (512 rows of
 256 bits), the largest block of flops in the engine. They stay in flops,
 because a bitmap held in RAM would add accesses to every add and cancel
 beyond their budgets of 4 and 5 book RAM accesses. The flop count of the
-whole lane is given by ``make synth`` in the README.
+whole lane is given by ``make synth`` in the README. Each row has a clock
+gate of its own (``hsm_clock_gate``), opened only by a write to that row
+and in reset. Synthesis turns a one-bit write into an enable per bit and
+leaves such enables without a gate, so the row gate is placed in the RTL
+to keep the bitmaps still while nothing is written.
 
 The fields of a record take 127 bits, so they fit the 128-bit record of
 the requirements, but the record is stored as five 32-bit slices of 160

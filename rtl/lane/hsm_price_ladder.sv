@@ -135,15 +135,31 @@ module hsm_price_ladder
     end
   end
 
-  // One register a row, so the bitmaps stay flops with row enables
+  // One register a row behind its own clock gate. Synthesis turns the bit
+  // write into an enable per bit and leaves such enables without a gate, so
+  // the gate is placed here. It is open in reset for the synchronous reset.
   for (genvar r = 0; r < ROWS; r++) begin : g_bitmap
-    always_ff @(posedge clk) begin
+    logic                  row_write;
+    logic                  row_clk;
+    logic [NUM_LEVELS-1:0] row_bits;
+
+    assign row_write = pend_valid && (pend_row == ROW_INDEX_W'(r));
+
+    hsm_clock_gate u_clock_gate (
+        .clk      (clk),
+        .enable   (row_write || !rst_n),
+        .gated_clk(row_clk)
+    );
+
+    always_ff @(posedge row_clk) begin
       if (!rst_n) begin
-        bitmap[r] <= '0;
-      end else if (pend_valid && (pend_row == ROW_INDEX_W'(r))) begin
-        bitmap[r][pend_level] <= pend_value;
+        row_bits <= '0;
+      end else if (row_write) begin
+        row_bits[pend_level] <= pend_value;
       end
     end
+
+    assign bitmap[r] = row_bits;
   end
 
   // The row read sees the pending write. A bit written in the same cycle
