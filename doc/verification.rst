@@ -495,19 +495,17 @@ enable (the register loads every cycle), an enable left without a gate
 that is open in every cycle. The grouped list is written to
 ``build/activity/always_by_module.txt``.
 
-The following table gives the result of ``make activity``. The target is
-missed (``dv/known_issues.txt``).
+The following table gives the result of ``make activity``.
 
 .. table:: Activity with heartbeats only
 
    ======================================== ========= =====================
    Quantity                                 Target    Measured
    ======================================== ========= =====================
-   Flops clocked a cycle, mean              under 5%  24.7% of 142,085
-   Flops clocked a cycle, worst cycle       none      24.7%
-   Flops clocked in every cycle             none      34,997
-   Of these, without a clock gate cell      none      34,837 (32,768 in the
-                                                      occupancy bitmap)
+   Flops clocked a cycle, mean              under 5%  1.64% of 142,086
+   Flops clocked a cycle, worst cycle       none      1.67%
+   Flops clocked in every cycle             none      2,238
+   Of these, in the router                  none      1,049
    RAM macro enables                        0         0 of 340 macros
    RAM wrapper accesses (RTL run)           0         0
    ======================================== ========= =====================
