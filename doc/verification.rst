@@ -558,6 +558,6 @@ lanes. The following table gives the runs made so far.
    long_auction_random_s5   190,061  3,241     1,704      5,178    280,390 225,575
    ======================== ======== ========= ========== ======== ======= =======
 
-All five passed. They ran before the router fix that
-``top_auction_walk_gaps`` checks, and the four-lane run ``s5`` never met
-that stall, which four-lane runs of 5,000 messages with other seeds did.
+All five passed. They ran before the change to the router walk that
+``top_auction_walk_gaps`` checks, and the four-lane run ``s5`` was run again
+after it and passed.
