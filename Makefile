@@ -92,11 +92,11 @@ elab:
 # ----------------------------------------------------------------------------
 # make test T=name runs one test, T takes globs separated by commas.
 test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) $(if $(T),--filter '$(T)')
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(T),--filter '$(T)')
 
 # Long random runs, outside CI
 test-long:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --tests dv/tests/long.list $(if $(T),--filter '$(T)')
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --tests dv/tests/long.list $(if $(T),--filter '$(T)')
 
 # ----------------------------------------------------------------------------
 # Mutants

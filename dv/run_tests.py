@@ -100,7 +100,7 @@ def prepare_workdir(root, workdir):
         shutil.rmtree(workdir)
     workdir.mkdir(parents=True)
     for entry in root.iterdir():
-        if entry.name not in ("build", ".git"):
+        if entry.name not in ("build", ".git") and not workdir.is_relative_to(entry.resolve()):
             (workdir / entry.name).symlink_to(entry.resolve())
 
 
@@ -132,9 +132,9 @@ def judge_log(log, fail_pattern):
     return True, ""
 
 
-def run_test(test, root, settings, build_check=False):
+def run_test(test, root, build, settings, build_check=False):
     """Return (status, detail, seconds); status is pass, fail, timeout or build."""
-    workdir = root / "build" / "test" / test.name
+    workdir = build / "test" / test.name
     prepare_workdir(root, workdir)
     seconds = 0.0
     if build_check:
@@ -169,6 +169,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--root", default=Path(__file__).resolve().parent.parent,
                         type=Path, help="repository root")
+    parser.add_argument("--build", type=Path, help="build folder, build under the root by default")
     parser.add_argument("--filter", help="glob on test names, comma separated")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--list", action="store_true", help="list tests only")
@@ -177,6 +178,7 @@ def main():
     args = parser.parse_args()
 
     root = args.root.resolve()
+    build = (args.build or root / "build").resolve()
     tests, errors = parse_lists(root, args.tests)
     for error in errors:
         print(f"ERROR {error}")
@@ -205,7 +207,7 @@ def main():
             print(f"known issue names no test: {name}")
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_test, t, root, settings): t for t in selected}
+        futures = {pool.submit(run_test, t, root, build, settings): t for t in selected}
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
             status, detail, seconds = future.result()
@@ -227,12 +229,12 @@ def main():
     for name in known_passed:
         print(f"known issue, now passing: {name}")
     for name in sorted(failed):
-        print(f"failed: {name} (build/test/{name}/sim.log)")
+        print(f"failed: {name} ({build / 'test' / name / 'sim.log'})")
     print(f"known issues: {len(known_failed)} failed, {len(known_passed)} passed")
     failed_count = len(failed) + len(errors)
     summary = f"{len(passed)} passed, {failed_count} failed"
     print(summary)
-    summary_file = root / "build" / "test" / "summary.txt"
+    summary_file = build / "test" / "summary.txt"
     summary_file.parent.mkdir(parents=True, exist_ok=True)
     summary_file.write_text(summary + "\n")
     return 1 if failed_count else 0

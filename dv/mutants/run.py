@@ -141,7 +141,7 @@ def run_mutant(row, tests, settings):
     note = apply(row, copy)
     if note is None:
         return "line gone", f"{row['file']}:{row['line']}"
-    status, detail, seconds = run_tests.run_test(test, copy, settings, build_check=True)
+    status, detail, seconds = run_tests.run_test(test, copy, copy / "build", settings, build_check=True)
     if status == "pass" and row["id"] in read_reasons(EQUIVALENT):
         proved, detail = prove_equivalent(row, copy, 4)
         if proved:
@@ -173,7 +173,7 @@ def main():
     names = sorted({r["test"] for r in rows if r["test"] in tests})
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
         for name, result in zip(names, pool.map(
-                lambda n: run_tests.run_test(tests[n], ROOT, settings), names)):
+                lambda n: run_tests.run_test(tests[n], ROOT, ROOT / "build", settings), names)):
             baseline[name] = result[0]
             if result[0] != "pass":
                 print(f"baseline {name}: {result[0]} {result[1]}")
