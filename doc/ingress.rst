@@ -249,13 +249,27 @@ The operands are split over two stages so that no 64-bit sum follows a RAM
 read or the forwarded state in one cycle. The check stage forms only the
 low words of ``t + L − I`` and ``t + I`` and their carries, from the entry
 RAM output, with the three terms of the limit reduced to two in one
-carry-save step. The push stage compares ``tat`` with the limit in halves
-side by side and picks the upper word of the limit (``t`` or ``t`` + 1) by
-its carry at the end. It forms ``tat + I`` beside the compare, as a 32-bit
-sum whose upper word is taken from an increment that starts from a
-register. These sums and the compares of the loop are written as prefix
-carry networks, because synthesis builds written-out ``+`` and ``<`` there
-as ripple chains that miss the clock.
+carry-save step, and the upper word of ``t`` plus one and minus one. The
+push stage compares ``tat`` with the limit in halves side by side and picks
+the upper word of the limit (``t`` or ``t`` + 1) by its carry at the end.
+
+A message does not select its new ``tat`` in the push stage. The
+write-back stage holds three candidates, the state kept, the state spent
+(``tat + I``) and the fresh state (``t + I``), together with the pick of
+the message among them. The next message of the session checks each
+candidate and adds ``I`` to the low word of each in its push cycle, and
+the pick of the message ahead then selects one result of each kind. The
+loop of back-to-back messages therefore runs from the pick register
+through one select of check results to the next pick, and the 64-bit
+selects and sums start and end at registers. The spent candidate keeps the
+carry of its low-word sum pending, so its upper word is compared as it
+stands and as one more, against the upper word of ``t``, ``t`` + 1 and
+``t`` − 1. The write-back stage settles that carry before the token RAM,
+the forwarding paths and the window read take the state. Every sum starts
+from a settled state, so at most one carry is pending. The sums and
+compares of the loop are written as prefix carry networks, because
+synthesis builds written-out ``+`` and ``<`` there as ripple chains that
+miss the clock.
 
 Token state forwarding
 ----------------------
@@ -268,13 +282,10 @@ from the write-back stage whenever its session matches there, in its
 decode, check and push cycles in turn, and each match replaces the one
 before, because each is newer. A message that matches in its decode cycle
 reads no RAM, which also avoids a read and a write of one address in one
-cycle. In the push cycle the bucket check runs twice, once on the forwarded
-state and once on the state carried down the pipeline, and the match only
-selects the result. Back-to-back messages of one session at one per cycle
-therefore see each other's tokens. The forwarded state of this loop comes
-from its own copy of the write-back register, loaded only when the next
-message is of the same session, so the RAM write and the other forwarding
-paths do not load it.
+cycle. In the push cycle the bucket check runs on the state carried down
+the pipeline and on each candidate of the write-back stage (section 4.4),
+and the match only selects the result. Back-to-back messages of one session
+at one per cycle therefore see each other's tokens.
 
 A session table write carries its ``tat`` down the pipeline as an entry of
 its own, in the decode slot that its grant leaves free, and writes the
@@ -428,33 +439,38 @@ is enabled, because the enable rises in the first cycle.
 Implementation
 ==============
 
-The unit alone was synthesized by hand, outside the make targets, with the
-project synthesis script, the slow-corner RVT libraries, the port budgets
-of the engine constraints and the 600 MHz clock. A flat wrapper turned the
-interface ports into plain ports. The following table gives the result,
-before layout and with wires estimated from fan-out.
+The unit was synthesized by ``make synth BUILD=build/csr_ingress
+SYNTH_UNITS='hsm_csr:1 hsm_ingress:16'`` at full size, with the port
+budgets of ``syn/hsm_unit.sdc`` and the 1,667 ps clock. The following table
+gives one instance. The slack before repair takes wires by fan-out alone,
+and the estimate is the synthesis estimate of the layout.
 
 .. table:: Synthesis of hsm_ingress, slow corner, 600 MHz
 
    ================================== =====================================
    Figure                             Value
    ================================== =====================================
-   Worst setup slack                  +45 ps (token state loop)
+   Worst slack before repair          +70 ps (decode registers, from the
+                                      table request input)
+   Slack, layout estimate             +50 ps (entry RAM to the limit sum)
    Total negative slack               0
-   Cells                              14,497
-   Flops                              3,200
-   Area                               6,554 µm²
+   Cells                              10,776
+   Flops                              2,455
+   Area                               6,050 µm²
    Macros                             2 × 256 × 32 RAM, 14 × 128 × 64
                                       register file (12 for the FIFO)
    ================================== =====================================
 
 Synthesis is timing driven and recovers area once a path meets the clock,
-so small changes elsewhere in the unit moved the worst slack of earlier
-runs between −41 ps and +51 ps, on the token state loop and on the path
-from the ``pop`` input into the RAM count of ``hsm_fifo_ram``. The loop
-(write-back register, bucket check, new state, write-back register) and
-the limit sum off the entry RAM are the paths to watch in layout, which has
-not been run on the unit.
+so small changes elsewhere in the unit move the worst paths. The path from
+the ``pop`` input into the RAM count of ``hsm_fifo_ram`` moved by well over
+100 ps in trial syntheses that differed in the throttle alone, and is the
+one to watch. So is the window read data, which runs from the pick through
+the settling sum and on into the register block, a path that the unit
+budgets split in two. An earlier form of the throttle, which selected the new
+state in the push stage and fed it straight back, missed by 21 ps before
+repair in its 64-bit compare, sum and select, and the one-lane build of
+``make pnr`` missed by 102 ps there. Layout has not been run on the unit.
 
 Verification
 ============
@@ -475,48 +491,69 @@ cover the handshake, watermark monotonicity, ``key_ts`` order at FIFO
 entry, the invariants of an accepted message and of an injected kill, the
 RAM owner, the table handshake and the kill handshake.
 
+A second testbench (``tb_throttle``) drives the throttle alone, one
+message, table write or table read per cycle over three sessions, three in
+four of them in the session of the one before. Its model applies the
+bucket rule in wide signed arithmetic in issue order and checks the
+THROTTLED flag of every message and the data of every table read. Intervals
+reach 16 ms and buckets 300 tokens, and states and timestamps are placed
+just below a boundary of the low word, so that carries into the upper word
+meet every compare of the loop. Near the first boundary the timestamps fall
+back below it again and again, which the rule allows, and near the top of
+the range states and timestamps wrap to zero. It fails if no token is
+taken or refused, no carry occurs or no table read is checked.
+
 The following table lists the tests. All of them passed in this release.
 
 .. table:: Ingress unit tests
 
-   ========================= ==== ============================================
-   Test                      Seed Stimulus
-   ========================= ==== ============================================
-   ingress_random_1          1    Mixed traffic, every verdict required
-   ingress_random_2          2    Mixed traffic, every verdict required
-   ingress_random_wrap32     11   Time of day crossing 2^32 ns
-   ingress_reset             3    Five resets, port toggling, table traffic
-   ingress_reset_sparse      12   Eight resets under light traffic
-   ingress_enable            8    Frequent disable and re-enable
-   ingress_line_rate         4    One beat per cycle, exact future limit
-   ingress_line_rate_carry   9    Future limit past 2^64 ns
-   ingress_csr_race          5    Line rate with table requests
-   ingress_csr_heavy         10   Table requests in 30% of cycles
-   ingress_latency           6    Sparse beats, latency measured
-   ingress_fifo_full         13   Rare pops, FIFO full
-   ingress_heartbeats        7    Heartbeats only, no RAM access
-   ingress_throttle_edges    21   Timestamps one ns either side of the last
-                                  token; full bucket, jump past the depth,
-                                  last token, one ns short and a bucket
-                                  shallower than one token all required
-   ingress_throttle_burst    22   One session at line rate, every session
-                                  throttled
-   ingress_throttle_pair     23   Two sessions interleaved at line rate
-   ingress_throttle_rand_1   31   Random gaps, four sessions
-   ingress_throttle_rand_2   32   Short gaps, six sessions
-   ingress_throttle_rand_3   33   Long gaps, time of day near 2^64 ns
-   ingress_window_tat        24   Table writes of ``tat`` in 25% of cycles
-                                  at line rate
-   ingress_kill_inband       41   Frequent kills of busy sessions while
-                                  their orders wait in the FIFO; kills of
-                                  idle sessions, of another port and
-                                  without privilege required
-   ingress_kill_line_rate    42   Kills at line rate, two sessions
-   ingress_kill_window_race  51   Kills of one session at line rate against
-                                  table writes of it in 40% of cycles
-   ingress_apb_kill          43   KILL_SESSION under traffic and while the
-                                  port is disabled
-   ingress_apb_kill_burst    44   KILL_SESSION at line rate
-   ingress_apb_kill_reset    45   KILL_SESSION in the first cycle after each
-                                  of six resets
-   ========================= ==== ============================================
+   ============================= ==== ============================================
+   Test                          Seed Stimulus
+   ============================= ==== ============================================
+   ingress_random_1              1    Mixed traffic, every verdict required
+   ingress_random_2              2    Mixed traffic, every verdict required
+   ingress_random_wrap32         11   Time of day crossing 2^32 ns
+   ingress_reset                 3    Five resets, port toggling, table traffic
+   ingress_reset_sparse          12   Eight resets under light traffic
+   ingress_enable                8    Frequent disable and re-enable
+   ingress_line_rate             4    One beat per cycle, exact future limit
+   ingress_line_rate_carry       9    Future limit past 2^64 ns
+   ingress_csr_race              5    Line rate with table requests
+   ingress_csr_heavy             10   Table requests in 30% of cycles
+   ingress_latency               6    Sparse beats, latency measured
+   ingress_fifo_full             13   Rare pops, FIFO full
+   ingress_heartbeats            7    Heartbeats only, no RAM access
+   ingress_throttle_edges        21   Timestamps one ns either side of the last
+                                      token; full bucket, jump past the depth,
+                                      last token, one ns short and a bucket
+                                      shallower than one token all required
+   ingress_throttle_burst        22   One session at line rate, every session
+                                      throttled
+   ingress_throttle_pair         23   Two sessions interleaved at line rate
+   ingress_throttle_rand_1       31   Random gaps, four sessions
+   ingress_throttle_rand_2       32   Short gaps, six sessions
+   ingress_throttle_rand_3       33   Long gaps, time of day near 2^64 ns
+   ingress_throttle_wrap32       34   One session at line rate, every session
+                                      throttled, time of day crossing 2^32 ns
+   ingress_throttle_wrap32_edges 35   As ingress_throttle_edges, time of day
+                                      crossing 2^32 ns
+   ingress_throttle_loop         61   ``tb_throttle``, 200,000 operations near
+                                      a random boundary of the low word
+   ingress_throttle_loop_top     62   ``tb_throttle``, near 2^64 ns, with wraps
+   ingress_throttle_loop_first   63   ``tb_throttle``, timestamps held below
+                                      2^32 ns
+   ingress_window_tat            24   Table writes of ``tat`` in 25% of cycles
+                                      at line rate
+   ingress_kill_inband           41   Frequent kills of busy sessions while
+                                      their orders wait in the FIFO; kills of
+                                      idle sessions, of another port and
+                                      without privilege required
+   ingress_kill_line_rate        42   Kills at line rate, two sessions
+   ingress_kill_window_race      51   Kills of one session at line rate against
+                                      table writes of it in 40% of cycles
+   ingress_apb_kill              43   KILL_SESSION under traffic and while the
+                                      port is disabled
+   ingress_apb_kill_burst        44   KILL_SESSION at line rate
+   ingress_apb_kill_reset        45   KILL_SESSION in the first cycle after each
+                                      of six resets
+   ============================= ==== ============================================

@@ -12,11 +12,13 @@ and counts engine events in 64-bit counters. The register header
 ``sw/hsm_regs.h`` gives every offset, field mask and reset value below.
 
 A write below 0x200 is decoded in its setup phase, takes effect at the end
-of that cycle and completes in the first access cycle. Every other transfer
-registers its address in the setup phase, picks its read value or its
-decode in the first access cycle and completes in the second, so it takes
-exactly one wait state. The wait state keeps the read mux of 98 64-bit
-values off the APB inputs. A table command (SESS_CMD or INSTR_CMD of 1 or
+of that cycle and completes in the first access cycle. Each register
+merges the byte strobes over its own value. Every other transfer decodes
+its address in the setup phase into one select flop for each of the 98
+64-bit values and 27 registers that can be read, ORs the selected values
+in the first access cycle and completes in the second, so it takes exactly
+one wait state. The setup phase thus holds only compares of the address
+with constants, and the wait state only the OR of the selected values. A table command (SESS_CMD or INSTR_CMD of 1 or
 2) holds PREADY low until the table has acknowledged. PREADY is low during
 reset. PPROT is ignored. Writes honour PSTRB per byte. Unused bits read as
 zero and ignore writes.
@@ -274,29 +276,27 @@ of the top-level random matching test on one and four lanes, with ACTIVITY
 cleared to a random value and set again 60 times during 3,000 messages,
 passed its scoreboard.
 
-The block was synthesized alone by hand, outside any make target, with the
-command that ``make synth`` uses for the ``hsm_csr`` unit (synthesis script,
-slow corner, ``syn/hsm_unit.sdc``, 1,667 ps clock). The following table
-gives the result with the counter gates and the shared event enable.
+The block was synthesized by ``make synth BUILD=build/csr_ingress
+SYNTH_UNITS='hsm_csr:1 hsm_ingress:16'`` (slow corner, ``syn/hsm_unit.sdc``,
+1,667 ps clock). The following table gives the result.
 
-.. table:: Synthesis of hsm_csr alone
+.. table:: Synthesis of hsm_csr
 
-   ========================= ===================
-   Figure                    Value
-   ========================= ===================
-   Cells                     45,422
-   Registers                 9,462
-   Area                      6,106.8 um2
-   Worst slack, ideal clock  -123 ps
-   Slack, layout estimate    +4 ps
-   ========================= ===================
+   ========================== ===================
+   Figure                     Value
+   ========================== ===================
+   Cells                      44,746
+   Registers                  9,677
+   Area                       6,044.3 um2
+   Worst slack before repair  +66 ps
+   Slack, layout estimate     +108 ps
+   ========================== ===================
 
-The layout estimate meets the clock. The ideal-clock figure takes wires by
-fan-out alone before any buffering, and its worst path runs from the staged
-address through the select tree of the read mux, whose nets fan out to up
-to 79 pins. Synthesis trades spare time for area, so the layout estimate
-stays close to zero once the clock is met. An earlier run, before the
-counter gates, gave 45,218 cells, +66 ps with an ideal clock and +4 ps by
-the layout estimate, and one before the counter groups and the wait state
-gave a worst slack of -57 ps with an ideal clock, on a path from PADDR
-through the read mux.
+The slack before repair takes wires by fan-out alone, before any
+buffering. Its worst path is the prepared increment of the high half of a
+counter, which synthesis builds as a 32-bit ripple chain because it meets
+the clock. An earlier form, which registered the address in the setup phase
+and decoded it in the wait state, missed by 123 ps before repair through
+the select tree of the read mux, whose nets fanned out to up to 79 pins,
+and met the layout estimate by 4 ps. It had 45,422 cells and 9,462
+registers.

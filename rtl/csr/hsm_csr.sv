@@ -68,8 +68,6 @@ module hsm_csr
   // 64-bit read-only pairs: next sequence, journal commit, then counters
   localparam int NUM_COUNTERS = 8;
   localparam int NUM_PAIRS = NUM_COUNTERS + 2;
-  localparam int PAIR_W = $clog2(NUM_PAIRS);
-  localparam int PAIR_SLOTS = 1 << PAIR_W;
   localparam int PAIR_NEXT_SEQ = 0;
   localparam int PAIR_JRN_COMMIT = 1;
   localparam int PAIR_COUNTER = 2;
@@ -92,8 +90,10 @@ module hsm_csr
   localparam int PORT_EVENTS = NUM_PORTS * PORT_VALUES;
   localparam int LANE_EVENTS = NUM_LANES * LANE_COUNTERS;
   localparam int RESTING_W = $clog2(MAX_LANE_SLOTS + 1);
-  localparam logic [2:0] GROUP_PORTS = 3'b001;
-  localparam logic [3:0] GROUP_LANES = 4'b0100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PORT_GROUP = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LANE_GROUP = 12'h400;
+  localparam int PORT_STRIDE = 32;
+  localparam int LANE_STRIDE = 64;
 
   // ==========================================================================
   // Declarations
@@ -111,13 +111,10 @@ module hsm_csr
   logic                        group_hit;
   logic                        stage_start;
   logic                        stage_q;
-  logic                        stage_write_q;
-  logic [      APB_ADDR_W-1:0] stage_addr_q;
-  logic                        stage_group;
-  logic                        stage_mapped;
+  logic [      APB_ADDR_W-4:0] stage_pair_q;
+  logic                        stage_mapped_q;
   logic                        write_mapped;
   logic [      APB_DATA_W-1:0] read_value;
-  logic [      APB_DATA_W-1:0] write_image;
   logic                        refuse;
   logic                        stopped;
 
@@ -169,20 +166,12 @@ module hsm_csr
   logic                        event_any;
   logic [      APB_DATA_W-1:0] count_lo          [NUM_COUNTERS];
   logic [      APB_DATA_W-1:0] count_hi          [NUM_COUNTERS];
-  logic [      APB_DATA_W-1:0] pair_lo           [  PAIR_SLOTS];
-  logic [      APB_DATA_W-1:0] pair_hi           [  PAIR_SLOTS];
-  logic                        pair_hit;
-  logic                        pair_high;
-  logic [          PAIR_W-1:0] pair_index;
-  logic [    2*APB_DATA_W-1:0] pair_value;
   logic                        low_read;
   logic [      APB_DATA_W-1:0] hi_latch_q;
   logic [      APB_ADDR_W-4:0] latch_pair_q;
   logic                        latch_valid_q;
 
   // Port and lane counter groups
-  logic                        group_mapped;
-  logic [    2*APB_DATA_W-1:0] group_value;
   logic [                63:0] port_value        [   NUM_PORTS] [ PORT_VALUES];
   logic [                63:0] lane_value        [   MAX_LANES] [LANE_ENTRIES];
   logic [     PORT_EVENTS-1:0] port_event;
@@ -213,10 +202,12 @@ module hsm_csr
 
   assign stopped = !run_q && cfg.seq_idle && cfg.router_idle && cfg.merger_idle && (&cfg.port_idle);
 
-  // Written value, byte strobes merged over the current contents
-  logic [APB_DATA_W-1:0] merged;
-
-  assign merged = (write_image & ~write_mask) | (apb.pwdata & write_mask);
+  // Written value, byte strobes merged over the current contents. Each
+  // register merges over its own value, which keeps a mux of every
+  // register off the write path.
+  function automatic logic [APB_DATA_W-1:0] merged(logic [APB_DATA_W-1:0] current);
+    return (current & ~write_mask) | (apb.pwdata & write_mask);
+  endfunction
 
   // Table command written this cycle
   logic [1:0] command;
@@ -246,7 +237,7 @@ module hsm_csr
         pslverr_q <= refuse;
       end else if (stage_q) begin
         ready_q   <= 1'b1;
-        pslverr_q <= !stage_mapped;
+        pslverr_q <= !stage_mapped_q;
       end else if (busy_q && (sess_ack_any || instr_table.ack)) begin
         ready_q   <= 1'b1;
         pslverr_q <= 1'b0;
@@ -271,15 +262,8 @@ module hsm_csr
   end
 
   always_ff @(posedge clk) begin
-    if (stage_start) begin
-      stage_addr_q  <= apb.paddr;
-      stage_write_q <= apb.pwrite;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (stage_q) begin
-      prdata_q <= (stage_mapped && !stage_write_q) ? read_value : '0;
+      prdata_q <= read_value;
     end
   end
 
@@ -314,131 +298,192 @@ module hsm_csr
     endcase
   endfunction
 
-  assign stage_group = stage_addr_q[APB_ADDR_W-1:9] != '0;
-  assign stage_mapped = stage_group ? group_mapped : register_mapped(stage_addr_q);
-  assign pair_hit = stage_group ? group_mapped : engine_pair(stage_addr_q);
-  assign pair_high = stage_addr_q[2];
+  // ==========================================================================
+  // Read select
+  // ==========================================================================
 
-  always_comb begin
-    pair_index = PAIR_W'(PAIR_COUNTER) + PAIR_W'(stage_addr_q[5:3]);
-    if (stage_addr_q[APB_ADDR_W-1:3] == ADDR_NEXT_SEQ_LO[APB_ADDR_W-1:3]) begin
-      pair_index = PAIR_W'(PAIR_NEXT_SEQ);
-    end else if (stage_addr_q[APB_ADDR_W-1:3] == ADDR_JRN_COMMIT_LO[APB_ADDR_W-1:3]) begin
-      pair_index = PAIR_W'(PAIR_JRN_COMMIT);
-    end
-  end
+  // The address is decoded in the setup cycle into one select flop for
+  // each source, and the wait state only ORs the selected sources. A decode
+  // from a registered address in the wait state fanned its few address
+  // flops out to every mux bit and missed the clock.
+  localparam int PORT_SOURCES = NUM_PORTS * PORT_VALUES;
+  localparam int LANE_SOURCES = MAX_LANES * LANE_VALUES;
+  localparam int SOURCE_PORTS = NUM_PAIRS;
+  localparam int SOURCE_LANES = SOURCE_PORTS + PORT_SOURCES;
+  localparam int NUM_SOURCES = SOURCE_LANES + LANE_SOURCES;
+  localparam int NUM_READS = 27;
 
-  // Unused slots read as zero, so a decode slip cannot reach past the array
-  always_comb begin
-    pair_lo                  = '{default: '0};
-    pair_hi                  = '{default: '0};
-    pair_lo[PAIR_NEXT_SEQ]   = cfg.next_seq[APB_DATA_W-1:0];
-    pair_hi[PAIR_NEXT_SEQ]   = cfg.next_seq[SEQ_W-1:APB_DATA_W];
-    pair_lo[PAIR_JRN_COMMIT] = cfg.jrn_committed[APB_DATA_W-1:0];
-    pair_hi[PAIR_JRN_COMMIT] = cfg.jrn_committed[SEQ_W-1:APB_DATA_W];
-    for (int c = 0; c < NUM_COUNTERS; c++) begin
-      pair_lo[PAIR_COUNTER+c] = count_lo[c];
-      pair_hi[PAIR_COUNTER+c] = count_hi[c];
-    end
-  end
-
-  // Port and lane groups
-  always_comb begin
-    group_mapped = 1'b0;
-    group_value  = '0;
-    if (stage_addr_q[1:0] == 2'd0) begin
-      if (stage_addr_q[APB_ADDR_W-1:9] == GROUP_PORTS) begin
-        group_mapped = 1'b1;
-        group_value  = port_value[stage_addr_q[8:5]][stage_addr_q[4:3]];
-      end else if ((stage_addr_q[APB_ADDR_W-1:8] == GROUP_LANES) &&
-                   (stage_addr_q[5:3] < 3'(LANE_VALUES))) begin
-        group_mapped = 1'b1;
-        group_value  = lane_value[stage_addr_q[7:6]][stage_addr_q[5:3]];
-      end
-    end
-  end
-
-  assign pair_value = stage_group ? group_value : {pair_hi[pair_index], pair_lo[pair_index]};
-
-  always_comb begin
-    read_value = '0;
-    if (pair_hit) begin
-      if (!pair_high) begin
-        read_value = pair_value[APB_DATA_W-1:0];
-      end else if (latch_valid_q && (latch_pair_q == stage_addr_q[APB_ADDR_W-1:3])) begin
-        read_value = hi_latch_q;
-      end else begin
-        read_value = pair_value[2*APB_DATA_W-1:APB_DATA_W];
-      end
+  // Address of each 64-bit source
+  function automatic logic [APB_ADDR_W-1:0] source_address(int source);
+    if (source == PAIR_NEXT_SEQ) begin
+      return ADDR_NEXT_SEQ_LO;
+    end else if (source == PAIR_JRN_COMMIT) begin
+      return ADDR_JRN_COMMIT_LO;
+    end else if (source < SOURCE_PORTS) begin
+      return ADDR_COUNTERS + APB_ADDR_W'(8 * (source - PAIR_COUNTER));
+    end else if (source < SOURCE_LANES) begin
+      return ADDR_PORT_GROUP + APB_ADDR_W'(PORT_STRIDE * ((source - SOURCE_PORTS) / PORT_VALUES))
+          + APB_ADDR_W'(8 * ((source - SOURCE_PORTS) % PORT_VALUES));
     end else begin
-      case (stage_addr_q)
-        ADDR_ID: read_value = ID_VALUE;
-        ADDR_CTRL: read_value = APB_DATA_W'(run_q);
-        ADDR_STATUS: read_value = APB_DATA_W'({cfg.jrn_idle, cfg.jrn_error, stopped});
-        ADDR_PORT_ENABLE: read_value = APB_DATA_W'(port_enable_q);
-        ADDR_LANE_ENABLE: read_value = APB_DATA_W'(lane_enable_q);
-        ADDR_HOLD_WINDOW: read_value = APB_DATA_W'(hold_window_q);
-        ADDR_MAX_QUANTITY: read_value = APB_DATA_W'(max_quantity_q);
-        ADDR_ACTIVITY: read_value = APB_DATA_W'(activity_q);
-        ADDR_SEQ_BASE_LO: read_value = seq_base_lo_q;
-        ADDR_SEQ_BASE_HI: read_value = seq_base_hi_q;
-        ADDR_JRN_BASE_LO: read_value = {jrn_base_lo_q, 12'd0};
-        ADDR_JRN_BASE_HI: read_value = APB_DATA_W'(jrn_base_hi_q);
-        ADDR_JRN_PAGES_LOG2: read_value = APB_DATA_W'(jrn_pages_log2_q);
-        ADDR_JRN_IDLE_FLUSH: read_value = APB_DATA_W'(jrn_idle_flush_q);
-        ADDR_JRN_CONSUMER_LO: read_value = jrn_consumer_lo_q;
-        ADDR_JRN_CONSUMER_HI: read_value = jrn_consumer_q[SEQ_W-1:APB_DATA_W];
-        ADDR_JRN_STATUS: read_value = APB_DATA_W'({cfg.jrn_failed, 3'd0, cfg.jrn_error});
-        ADDR_SESS_INDEX: read_value = APB_DATA_W'(sess_index_q);
-        ADDR_SESS_DATA0: read_value = sess_data_q[0];
-        ADDR_SESS_DATA1: read_value = sess_data_q[1];
-        ADDR_SESS_DATA2: read_value = sess_data_q[2];
-        ADDR_SESS_DATA3: read_value = sess_data_q[3];
-        ADDR_SESS_FLAGS: read_value = APB_DATA_W'(sess_flags_q);
-        ADDR_INSTR_INDEX: read_value = APB_DATA_W'(instr_index_q);
-        ADDR_INSTR_BASE: read_value = instr_base_q;
-        ADDR_INSTR_REF: read_value = instr_ref_q;
-        ADDR_INSTR_INFO: read_value = APB_DATA_W'(instr_info_q);
-        default: read_value = '0;
-      endcase
+      return ADDR_LANE_GROUP + APB_ADDR_W'(LANE_STRIDE * ((source - SOURCE_LANES) / LANE_VALUES))
+          + APB_ADDR_W'(8 * ((source - SOURCE_LANES) % LANE_VALUES));
+    end
+  endfunction
+
+  // Readable registers, in the order of register_value
+  localparam logic [APB_ADDR_W-1:0] READ_ADDRESS[NUM_READS] = '{
+      ADDR_ID,
+      ADDR_CTRL,
+      ADDR_STATUS,
+      ADDR_PORT_ENABLE,
+      ADDR_LANE_ENABLE,
+      ADDR_HOLD_WINDOW,
+      ADDR_MAX_QUANTITY,
+      ADDR_ACTIVITY,
+      ADDR_SEQ_BASE_LO,
+      ADDR_SEQ_BASE_HI,
+      ADDR_JRN_BASE_LO,
+      ADDR_JRN_BASE_HI,
+      ADDR_JRN_PAGES_LOG2,
+      ADDR_JRN_IDLE_FLUSH,
+      ADDR_JRN_CONSUMER_LO,
+      ADDR_JRN_CONSUMER_HI,
+      ADDR_JRN_STATUS,
+      ADDR_SESS_INDEX,
+      ADDR_SESS_DATA0,
+      ADDR_SESS_DATA1,
+      ADDR_SESS_DATA2,
+      ADDR_SESS_DATA3,
+      ADDR_SESS_FLAGS,
+      ADDR_INSTR_INDEX,
+      ADDR_INSTR_BASE,
+      ADDR_INSTR_REF,
+      ADDR_INSTR_INFO
+  };
+
+  logic [           63:0] source_value      [NUM_SOURCES];
+  logic [NUM_SOURCES-1:0] source_hit;
+  logic [NUM_SOURCES-1:0] low_select_q;
+  logic [NUM_SOURCES-1:0] high_select_q;
+  logic [ APB_DATA_W-1:0] register_value    [  NUM_READS];
+  logic [  NUM_READS-1:0] register_hit;
+  logic [  NUM_READS-1:0] register_select_q;
+  logic                   setup_read;
+  logic                   setup_high;
+  logic                   setup_latched;
+  logic                   setup_group;
+  logic                   high_read_q;
+  logic                   latch_read_q;
+  logic                   low_read_q;
+  logic [ APB_DATA_W-1:0] pick_low;
+  logic [ APB_DATA_W-1:0] pick_high;
+  logic [ APB_DATA_W-1:0] pick_register;
+
+  // Setup cycle decode
+  assign setup_read = !apb.pwrite;
+  assign setup_high = apb.paddr[2];
+  assign setup_latched = latch_valid_q && (latch_pair_q == apb.paddr[APB_ADDR_W-1:3]);
+  assign setup_group = group_hit;
+
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source_hit
+    localparam logic [APB_ADDR_W-1:0] ADDRESS = source_address(s);
+    assign source_hit[s] = (apb.paddr[1:0] == 2'd0)
+        && (apb.paddr[APB_ADDR_W-1:3] == ADDRESS[APB_ADDR_W-1:3]);
+  end
+
+  for (genvar r = 0; r < NUM_READS; r++) begin : g_register_hit
+    assign register_hit[r] = apb.paddr == READ_ADDRESS[r];
+  end
+
+  // A low read also selects the high half, which the latch takes
+  always_ff @(posedge clk) begin
+    if (stage_start) begin
+      low_select_q      <= setup_read && !setup_high ? source_hit : '0;
+      high_select_q     <= setup_read && !(setup_high && setup_latched) ? source_hit : '0;
+      register_select_q <= setup_read ? register_hit : '0;
+      high_read_q       <= setup_read && setup_high;
+      latch_read_q      <= setup_read && setup_high && setup_latched && (source_hit != '0);
+      low_read_q        <= setup_read && !setup_high && (source_hit != '0);
+      stage_pair_q      <= apb.paddr[APB_ADDR_W-1:3];
+      stage_mapped_q    <= setup_group ? (source_hit != '0) : register_mapped(apb.paddr);
     end
   end
 
-  // Writable registers only. The merge takes its old bytes from here rather
-  // than from the read mux, to keep the 64-bit pairs off the write path.
+  // ==========================================================================
+  // Read sources
+  // ==========================================================================
+
   always_comb begin
-    write_image = '0;
-    case (apb.paddr)
-      ADDR_CTRL: write_image = APB_DATA_W'(run_q);
-      ADDR_PORT_ENABLE: write_image = APB_DATA_W'(port_enable_q);
-      ADDR_LANE_ENABLE: write_image = APB_DATA_W'(lane_enable_q);
-      ADDR_HOLD_WINDOW: write_image = APB_DATA_W'(hold_window_q);
-      ADDR_MAX_QUANTITY: write_image = APB_DATA_W'(max_quantity_q);
-      ADDR_ACTIVITY: write_image = APB_DATA_W'(activity_q);
-      ADDR_SEQ_BASE_LO: write_image = seq_base_lo_q;
-      ADDR_SEQ_BASE_HI: write_image = seq_base_hi_q;
-      ADDR_JRN_BASE_LO: write_image = {jrn_base_lo_q, 12'd0};
-      ADDR_JRN_BASE_HI: write_image = APB_DATA_W'(jrn_base_hi_q);
-      ADDR_JRN_PAGES_LOG2: write_image = APB_DATA_W'(jrn_pages_log2_q);
-      ADDR_JRN_IDLE_FLUSH: write_image = APB_DATA_W'(jrn_idle_flush_q);
-      ADDR_JRN_CONSUMER_LO: write_image = jrn_consumer_lo_q;
-      ADDR_JRN_CONSUMER_HI: write_image = jrn_consumer_q[SEQ_W-1:APB_DATA_W];
-      ADDR_SESS_INDEX: write_image = APB_DATA_W'(sess_index_q);
-      ADDR_SESS_DATA0: write_image = sess_data_q[0];
-      ADDR_SESS_DATA1: write_image = sess_data_q[1];
-      ADDR_SESS_DATA2: write_image = sess_data_q[2];
-      ADDR_SESS_DATA3: write_image = sess_data_q[3];
-      ADDR_SESS_FLAGS: write_image = APB_DATA_W'(sess_flags_q);
-      ADDR_INSTR_INDEX: write_image = APB_DATA_W'(instr_index_q);
-      ADDR_INSTR_BASE: write_image = instr_base_q;
-      ADDR_INSTR_REF: write_image = instr_ref_q;
-      ADDR_INSTR_INFO: write_image = APB_DATA_W'(instr_info_q);
-      default: write_image = '0;
-    endcase
+    source_value = '{default: '0};
+    source_value[PAIR_NEXT_SEQ] = cfg.next_seq;
+    source_value[PAIR_JRN_COMMIT] = cfg.jrn_committed;
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      source_value[PAIR_COUNTER+c] = {count_hi[c], count_lo[c]};
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < PORT_VALUES; k++) begin
+        source_value[SOURCE_PORTS+p*PORT_VALUES+k] = port_value[p][k];
+      end
+    end
+    for (int l = 0; l < MAX_LANES; l++) begin
+      for (int k = 0; k < LANE_VALUES; k++) begin
+        source_value[SOURCE_LANES+l*LANE_VALUES+k] = lane_value[l][k];
+      end
+    end
   end
+
+  assign register_value = '{
+          ID_VALUE,
+          APB_DATA_W'(run_q),
+          APB_DATA_W'({cfg.jrn_idle, cfg.jrn_error, stopped}),
+          APB_DATA_W'(port_enable_q),
+          APB_DATA_W'(lane_enable_q),
+          APB_DATA_W'(hold_window_q),
+          APB_DATA_W'(max_quantity_q),
+          APB_DATA_W'(activity_q),
+          seq_base_lo_q,
+          seq_base_hi_q,
+          {jrn_base_lo_q, 12'd0},
+          APB_DATA_W'(jrn_base_hi_q),
+          APB_DATA_W'(jrn_pages_log2_q),
+          APB_DATA_W'(jrn_idle_flush_q),
+          jrn_consumer_lo_q,
+          jrn_consumer_q[SEQ_W-1:APB_DATA_W],
+          APB_DATA_W'({cfg.jrn_failed, 3'd0, cfg.jrn_error}),
+          APB_DATA_W'(sess_index_q),
+          sess_data_q[0],
+          sess_data_q[1],
+          sess_data_q[2],
+          sess_data_q[3],
+          APB_DATA_W'(sess_flags_q),
+          APB_DATA_W'(instr_index_q),
+          instr_base_q,
+          instr_ref_q,
+          APB_DATA_W'(instr_info_q)
+      };
+
+  // ==========================================================================
+  // Read mux
+  // ==========================================================================
+
+  always_comb begin
+    pick_low = '0;
+    pick_high = '0;
+    pick_register = '0;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      pick_low = pick_low | ({APB_DATA_W{low_select_q[s]}} & source_value[s][APB_DATA_W-1:0]);
+      pick_high = pick_high | ({APB_DATA_W{high_select_q[s]}} & source_value[s][2*APB_DATA_W-1:APB_DATA_W]);
+    end
+    for (int r = 0; r < NUM_READS; r++) begin
+      pick_register = pick_register | ({APB_DATA_W{register_select_q[r]}} & register_value[r]);
+    end
+  end
+
+  assign read_value = pick_low | pick_register | (high_read_q ? pick_high : '0)
+      | (latch_read_q ? hi_latch_q : '0);
 
   // Reading a low half latches its high half, for one pair at a time
-  assign low_read = stage_q && !stage_write_q && pair_hit && !pair_high;
+  assign low_read = stage_q && low_read_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -450,8 +495,8 @@ module hsm_csr
 
   always_ff @(posedge clk) begin
     if (low_read) begin
-      hi_latch_q   <= pair_value[2*APB_DATA_W-1:APB_DATA_W];
-      latch_pair_q <= stage_addr_q[APB_ADDR_W-1:3];
+      hi_latch_q   <= pick_high;
+      latch_pair_q <= stage_pair_q;
     end
   end
 
@@ -479,21 +524,24 @@ module hsm_csr
       jrn_consumer_q    <= '0;
     end else if (do_write) begin
       case (apb.paddr)
-        ADDR_CTRL:            run_q <= merged[0];
-        ADDR_PORT_ENABLE:     port_enable_q <= merged[NUM_PORTS-1:0];
-        ADDR_LANE_ENABLE:     lane_enable_q <= merged[MAX_LANES-1:0] & LANES_PRESENT;
-        ADDR_HOLD_WINDOW:     hold_window_q <= merged[HOLD_W-1:0];
-        ADDR_MAX_QUANTITY:    max_quantity_q <= merged[QTY_W-1:0];
-        ADDR_ACTIVITY:        activity_q <= merged[ACTIVITY_W-1:0];
-        ADDR_SEQ_BASE_LO:     seq_base_lo_q <= merged;
-        ADDR_SEQ_BASE_HI:     seq_base_hi_q <= merged;
-        ADDR_JRN_BASE_LO:     jrn_base_lo_q <= merged[APB_DATA_W-1:12];
-        ADDR_JRN_BASE_HI:     jrn_base_hi_q <= merged[JRN_BASE_HI_W-1:0];
-        ADDR_JRN_PAGES_LOG2:  jrn_pages_log2_q <= merged[JRN_PAGES_LOG2_W-1:0];
-        ADDR_JRN_IDLE_FLUSH:  jrn_idle_flush_q <= merged[15:0];
-        ADDR_JRN_CONSUMER_LO: jrn_consumer_lo_q <= merged;
-        ADDR_JRN_CONSUMER_HI: jrn_consumer_q <= {merged, jrn_consumer_lo_q};
-        default:              ;
+        ADDR_CTRL: run_q <= 1'(merged(APB_DATA_W'(run_q)));
+        ADDR_PORT_ENABLE: port_enable_q <= NUM_PORTS'(merged(APB_DATA_W'(port_enable_q)));
+        ADDR_LANE_ENABLE:
+        lane_enable_q <= MAX_LANES'(merged(APB_DATA_W'(lane_enable_q))) & LANES_PRESENT;
+        ADDR_HOLD_WINDOW: hold_window_q <= HOLD_W'(merged(APB_DATA_W'(hold_window_q)));
+        ADDR_MAX_QUANTITY: max_quantity_q <= QTY_W'(merged(APB_DATA_W'(max_quantity_q)));
+        ADDR_ACTIVITY: activity_q <= ACTIVITY_W'(merged(APB_DATA_W'(activity_q)));
+        ADDR_SEQ_BASE_LO: seq_base_lo_q <= merged(seq_base_lo_q);
+        ADDR_SEQ_BASE_HI: seq_base_hi_q <= merged(seq_base_hi_q);
+        ADDR_JRN_BASE_LO: jrn_base_lo_q <= JRN_BASE_LO_W'(merged({jrn_base_lo_q, 12'd0}) >> 12);
+        ADDR_JRN_BASE_HI: jrn_base_hi_q <= JRN_BASE_HI_W'(merged(APB_DATA_W'(jrn_base_hi_q)));
+        ADDR_JRN_PAGES_LOG2:
+        jrn_pages_log2_q <= JRN_PAGES_LOG2_W'(merged(APB_DATA_W'(jrn_pages_log2_q)));
+        ADDR_JRN_IDLE_FLUSH: jrn_idle_flush_q <= 16'(merged(APB_DATA_W'(jrn_idle_flush_q)));
+        ADDR_JRN_CONSUMER_LO: jrn_consumer_lo_q <= merged(jrn_consumer_lo_q);
+        ADDR_JRN_CONSUMER_HI:
+        jrn_consumer_q <= {merged(jrn_consumer_q[SEQ_W-1:APB_DATA_W]), jrn_consumer_lo_q};
+        default: ;
       endcase
     end
   end
@@ -584,7 +632,7 @@ module hsm_csr
     if (!rst_n) begin
       sess_index_q <= '0;
     end else if (do_write && (apb.paddr == ADDR_SESS_INDEX)) begin
-      sess_index_q <= merged[SESSION_W-1:0];
+      sess_index_q <= SESSION_W'(merged(APB_DATA_W'(sess_index_q)));
     end
   end
 
@@ -595,7 +643,7 @@ module hsm_csr
       end else if (busy_q && sess_ack_any && !sess_write_q) begin
         sess_data_q[w] <= sess_rdata[sess_index_q[SESSION_W-1:LOCAL_SESSION_W]][w*APB_DATA_W+:APB_DATA_W];
       end else if (do_write && (apb.paddr == ADDR_SESS_DATA0 + APB_ADDR_W'(4 * w))) begin
-        sess_data_q[w] <= merged;
+        sess_data_q[w] <= merged(sess_data_q[w]);
       end
     end
   end
@@ -611,7 +659,7 @@ module hsm_csr
         sess_rdata[sess_index_q[SESSION_W-1:LOCAL_SESSION_W]][SESSION_ENTRY_W+2]
       };
     end else if (do_write && (apb.paddr == ADDR_SESS_FLAGS)) begin
-      sess_flags_q <= merged[2:0];
+      sess_flags_q <= 3'(merged(APB_DATA_W'(sess_flags_q)));
     end
   end
 
@@ -669,10 +717,10 @@ module hsm_csr
        instr_info_q[1:0]} <= instr_rdata;
     end else if (do_write) begin
       case (apb.paddr)
-        ADDR_INSTR_INDEX: instr_index_q <= merged[INSTR_W-1:0];
-        ADDR_INSTR_BASE: instr_base_q <= merged;
-        ADDR_INSTR_REF: instr_ref_q <= merged;
-        ADDR_INSTR_INFO: instr_info_q <= merged[INFO_W-1:0];
+        ADDR_INSTR_INDEX: instr_index_q <= INSTR_W'(merged(APB_DATA_W'(instr_index_q)));
+        ADDR_INSTR_BASE: instr_base_q <= merged(instr_base_q);
+        ADDR_INSTR_REF: instr_ref_q <= merged(instr_ref_q);
+        ADDR_INSTR_INFO: instr_info_q <= INFO_W'(merged(APB_DATA_W'(instr_info_q)));
         default: ;
       endcase
     end

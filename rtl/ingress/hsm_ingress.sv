@@ -292,13 +292,23 @@ module hsm_ingress
 
   // Time of day and quantity limit are sampled with the beat. A heartbeat
   // or a raise loads only its timestamp, to keep heartbeat traffic cheap.
+  // The timestamp is chosen by the registered enable, because a raise is
+  // the only load while it is low and a beat needs it high. An injected
+  // kill uses neither timestamp nor time of day, and a raise uses no time
+  // of day. This keeps the late port enable off the select and off the
+  // time of day.
   always_ff @(posedge clk) begin
     if (decode_load) begin
       decode_raise     <= raise;
       decode_inject    <= inject;
       decode_type      <= inject ? MSG_CONTROL : beat.msg_type;
-      decode_timestamp <= raise ? port.frontier_ts : beat.timestamp;
-      decode_tod       <= tod;
+      decode_timestamp <= enable_q ? beat.timestamp : port.frontier_ts;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      decode_tod <= tod;
     end
   end
 

@@ -39,10 +39,24 @@ module hsm_ingress_throttle
   // ==========================================================================
 
   typedef struct packed {
-    logic            in_limit;
-    logic            after;
-    logic [TS_W-1:0] spent;
-  } step_t;
+    logic in_limit;
+    logic after;
+  } check_t;
+
+  // Token state whose carry into the upper word is still pending. The value
+  // is {high + carry, low}.
+  typedef struct packed {
+    logic [HALF_W-1:0] high;
+    logic              carry;
+    logic [HALF_W-1:0] low;
+  } state_t;
+
+  // New token state of a message
+  typedef enum logic [1:0] {
+    PICK_KEEP,
+    PICK_SPENT,
+    PICK_FRESH
+  } pick_t;
 
   // Sum of two words through a prefix carry network. The bucket check is
   // written with it because it is the one-cycle loop of back-to-back
@@ -66,33 +80,48 @@ module hsm_ingress_throttle
     return {generate_bits[HALF_W-1], half_sum ^ {generate_bits[HALF_W-2:0], carry_in}};
   endfunction
 
-  // One bucket check of a token state: within the limit, after the
-  // timestamp, and the state plus one interval
-  function automatic step_t bucket_step(logic [TS_W-1:0] tat, logic [TS_W-1:0] stamp,
-                                        logic [HALF_W:0] stamp_high_next, logic [HALF_W:0] limit,
-                                        logic [INCREMENT_W-1:0] spacing);
-    step_t              step;
-    logic  [HALF_W-1:0] high;
-    logic  [HALF_W-1:0] low;
-    logic               high_less;
-    logic               high_equal;
-    logic               high_equal_next;
-    logic               low_within;
-    logic               low_after;
-    logic  [  HALF_W:0] spent_low;
-    high = tat[TS_W-1:HALF_W];
-    low = tat[HALF_W-1:0];
-    high_less = prefix_sum(stamp[TS_W-1:HALF_W], ~high, 1'b0) [HALF_W];
-    high_equal = high == stamp[TS_W-1:HALF_W];
-    high_equal_next = {1'b0, high} == stamp_high_next;
-    low_within = prefix_sum(limit[HALF_W-1:0], ~low, 1'b1) [HALF_W];
-    low_after = prefix_sum(low, ~stamp[HALF_W-1:0], 1'b0) [HALF_W];
-    step.in_limit   = limit[HALF_W] ? (high_less || high_equal || (high_equal_next && low_within))
+  // One bucket check of a token state: within the limit, and after the
+  // timestamp. The upper word of the state is compared as it stands and as
+  // one more, against the upper word of the timestamp, one less and one more.
+  function automatic check_t bucket_check(
+      state_t tat, logic [TS_W-1:0] stamp, logic [HALF_W:0] stamp_high_next,
+      logic [HALF_W-1:0] stamp_high_last, logic [HALF_W:0] limit);
+    check_t              check;
+    logic   [HALF_W-1:0] stamp_high;
+    logic                high_full;
+    logic                high_less;
+    logic                high_equal;
+    logic                high_equal_next;
+    logic                raised_less;
+    logic                raised_equal;
+    logic                raised_equal_next;
+    logic                low_within;
+    logic                low_after;
+    stamp_high = stamp[TS_W-1:HALF_W];
+    high_full = &tat.high;
+    high_less = prefix_sum(stamp_high, ~tat.high, 1'b0) [HALF_W];
+    high_equal = tat.high == stamp_high;
+    high_equal_next = {1'b0, tat.high} == stamp_high_next;
+    raised_less = (stamp_high != '0) &&
+        (high_full || prefix_sum(stamp_high_last, ~tat.high, 1'b0) [HALF_W]);
+    raised_equal = tat.high == stamp_high_last;
+    raised_equal_next = high_equal && !high_full;
+    if (tat.carry) begin
+      high_less       = raised_less;
+      high_equal      = raised_equal;
+      high_equal_next = raised_equal_next;
+    end
+    low_within = prefix_sum(limit[HALF_W-1:0], ~tat.low, 1'b1) [HALF_W];
+    low_after = prefix_sum(tat.low, ~stamp[HALF_W-1:0], 1'b0) [HALF_W];
+    check.in_limit = limit[HALF_W] ? (high_less || high_equal || (high_equal_next && low_within))
         : (high_less || (high_equal && low_within));
-    step.after = !high_less && !(high_equal && !low_after);
-    spent_low = prefix_sum(low, HALF_W'(spacing), 1'b0);
-    step.spent = {spent_low[HALF_W] ? high + 1'b1 : high, spent_low[HALF_W-1:0]};
-    return step;
+    check.after = !high_less && !(high_equal && !low_after);
+    return check;
+  endfunction
+
+  // Full token state, modulo 2^64
+  function automatic logic [TS_W-1:0] bucket_settle(state_t tat);
+    return {prefix_sum(tat.high, '0, tat.carry) [HALF_W-1:0], tat.low};
   endfunction
 
   // ==========================================================================
@@ -100,70 +129,86 @@ module hsm_ingress_throttle
   // ==========================================================================
 
   // Write-back stage
-  logic                        write_valid;
-  logic                        write_ram;
-  logic  [LOCAL_SESSION_W-1:0] write_session;
-  logic  [           TS_W-1:0] write_tat;
-  logic  [           TS_W-1:0] chain_tat;
+  logic                         write_valid;
+  logic                         write_ram;
+  logic   [LOCAL_SESSION_W-1:0] write_session;
+  pick_t                        write_pick;
+  logic   [           TS_W-1:0] write_keep;
+  state_t                       write_spent;
+  logic   [           TS_W-1:0] write_fresh;
+  logic   [           TS_W-1:0] write_tat;
 
   // Decode stage
-  logic                        decode_valid;
-  logic  [LOCAL_SESSION_W-1:0] decode_session;
-  logic                        message_hit;
-  logic                        window_hit;
-  logic                        decode_hit;
-  logic                        message_follows;
-  logic                        window_follows;
-  logic                        ram_read;
+  logic                         decode_valid;
+  logic   [LOCAL_SESSION_W-1:0] decode_session;
+  logic                         message_hit;
+  logic                         window_hit;
+  logic                         decode_hit;
+  logic                         message_follows;
+  logic                         window_follows;
+  logic                         ram_read;
 
   // Check stage
-  logic                        check_valid;
-  logic                        check_window_write;
-  logic                        check_window_read;
-  logic  [LOCAL_SESSION_W-1:0] check_session;
-  logic                        check_forwarded;
-  logic  [           TS_W-1:0] check_forward_tat;
-  logic  [           TS_W-1:0] check_window_tat;
-  logic                        check_hit;
-  logic  [           TS_W-1:0] check_tat;
-  logic  [           TS_W-1:0] ram_tat;
-  logic                        follows_push;
-  logic  [    INCREMENT_W-1:0] increment;
-  logic  [        LIMIT_W-1:0] depth_ns;
-  logic  [         HALF_W-1:0] limit_terms         [3];
-  logic  [         HALF_W-1:0] limit_save;
-  logic  [         HALF_W-1:0] limit_carry;
-  logic  [           HALF_W:0] limit_word;
-  logic  [           HALF_W:0] limit_low;
-  logic  [           HALF_W:0] fresh_low;
+  logic                         check_valid;
+  logic                         check_window_write;
+  logic                         check_window_read;
+  logic   [LOCAL_SESSION_W-1:0] check_session;
+  logic                         check_forwarded;
+  logic   [           TS_W-1:0] check_forward_tat;
+  logic   [           TS_W-1:0] check_window_tat;
+  logic                         check_hit;
+  logic   [           TS_W-1:0] check_tat;
+  logic   [           TS_W-1:0] ram_tat;
+  logic                         follows_push;
+  logic   [    INCREMENT_W-1:0] increment;
+  logic   [        LIMIT_W-1:0] depth_ns;
+  logic   [         HALF_W-1:0] limit_terms         [3];
+  logic   [         HALF_W-1:0] limit_save;
+  logic   [         HALF_W-1:0] limit_carry;
+  logic   [           HALF_W:0] limit_word;
+  logic   [           HALF_W:0] limit_low;
+  logic   [           HALF_W:0] fresh_low;
 
   // Push stage
-  logic                        push_valid;
-  logic                        push_message;
-  logic                        push_window_write;
-  logic                        push_window_read;
-  logic  [LOCAL_SESSION_W-1:0] push_session;
-  logic  [           TS_W-1:0] push_tat;
-  logic                        push_hit;
-  logic                        push_throttled;
-  logic                        push_fits;
-  logic  [     INTERVAL_W-1:0] push_interval;
-  logic  [    INCREMENT_W-1:0] push_increment;
-  logic  [           HALF_W:0] push_limit_low;
-  logic  [           HALF_W:0] push_fresh_low;
-  logic  [         HALF_W-1:0] fresh_high;
-  logic  [           TS_W-1:0] push_timestamp;
-  logic  [           HALF_W:0] push_timestamp_next;
-  logic  [           TS_W-1:0] fresh;
-  step_t                       step_forward;
-  step_t                       step_held;
-  logic                        gate;
-  logic                        take_forward;
-  logic                        take_held;
-  logic                        take;
-  logic  [           TS_W-1:0] out_forward;
-  logic  [           TS_W-1:0] out_held;
-  logic  [           TS_W-1:0] tat_out;
+  logic                         push_valid;
+  logic                         push_message;
+  logic                         push_window_write;
+  logic                         push_window_read;
+  logic   [LOCAL_SESSION_W-1:0] push_session;
+  logic   [           TS_W-1:0] push_tat;
+  logic                         push_hit;
+  logic                         push_throttled;
+  logic                         push_fits;
+  logic   [     INTERVAL_W-1:0] push_interval;
+  logic   [    INCREMENT_W-1:0] push_increment;
+  logic   [           HALF_W:0] push_limit_low;
+  logic   [           HALF_W:0] push_fresh_low;
+  logic   [           TS_W-1:0] push_timestamp;
+  logic   [           HALF_W:0] push_timestamp_next;
+  logic   [         HALF_W-1:0] push_timestamp_last;
+  state_t                       kept;
+  state_t                       held;
+  logic   [         HALF_W-1:0] fresh_high;
+  logic   [           TS_W-1:0] fresh;
+  state_t                       renewed;
+  check_t                       check_keep;
+  check_t                       check_spent;
+  check_t                       check_fresh;
+  check_t                       check_held;
+  check_t                       check_forward;
+  check_t                       check_state;
+  logic   [           HALF_W:0] sum_keep;
+  logic   [           HALF_W:0] sum_spent;
+  logic   [           HALF_W:0] sum_fresh;
+  logic   [           HALF_W:0] sum_held;
+  logic   [           HALF_W:0] sum_forward;
+  logic   [           HALF_W:0] push_sum;
+  logic                         forward;
+  logic                         gate;
+  logic                         take;
+  pick_t                        pick;
+  logic   [           TS_W-1:0] push_settled;
+  state_t                       push_spent;
 
   // ==========================================================================
   // Decode stage
@@ -298,6 +343,7 @@ module hsm_ingress_throttle
       push_fresh_low      <= fresh_low;
       push_timestamp      <= check_timestamp;
       push_timestamp_next <= {1'b0, check_timestamp[TS_W-1:HALF_W]} + 1'b1;
+      push_timestamp_last <= prefix_sum(check_timestamp[TS_W-1:HALF_W], '1, 1'b0) [HALF_W-1:0];
     end
   end
 
@@ -305,33 +351,78 @@ module hsm_ingress_throttle
   // Push stage
   // ==========================================================================
 
-  // Bucket check and new state. This is the one-cycle loop of back-to-back
-  // messages of a session. The check runs once on the forwarded state and
-  // once on the registered state, and the forward select comes last. Within
-  // each, the halves are compared side by side, and the high half of the
-  // limit (t or t + 1 in the upper word) is settled by its carry at the end.
+  // Bucket check and new state. Back-to-back messages of a session form a
+  // one-cycle loop, which is cut here by leaving the new state unselected.
+  // The write-back stage holds the three candidates of the last state (kept,
+  // spent and fresh) with the pick that chooses among them. Each candidate
+  // is checked and its low word summed on its own, and the pick then
+  // selects one pair of flags and one sum, so the loop runs from the pick
+  // through one flag select to the next pick. The spent candidate leaves
+  // the carry of its sum into the upper word pending, to be settled in the
+  // write-back stage, so no stage holds a 64-bit carry chain. Every sum
+  // starts from a settled state, so at most one carry is ever pending.
   assign push_increment = {push_interval, THROTTLE_UNIT_LOG2'(0)};
+  assign kept = '{high: write_keep[TS_W-1:HALF_W], carry: 1'b0, low: write_keep[HALF_W-1:0]};
+  assign held = '{high: push_tat[TS_W-1:HALF_W], carry: 1'b0, low: push_tat[HALF_W-1:0]};
   assign fresh_high = push_fresh_low[HALF_W] ? push_timestamp_next[HALF_W-1:0]
       : push_timestamp[TS_W-1:HALF_W];
   assign fresh = {fresh_high, push_fresh_low[HALF_W-1:0]};
+  assign renewed = '{
+          high: write_fresh[TS_W-1:HALF_W],
+          carry: 1'b0,
+          low: write_fresh[HALF_W-1:0]
+      };
 
-  assign step_forward = bucket_step(
-      chain_tat, push_timestamp, push_timestamp_next, push_limit_low, push_increment
+  assign check_keep = bucket_check(
+      kept, push_timestamp, push_timestamp_next, push_timestamp_last, push_limit_low
   );
-  assign step_held = bucket_step(
-      push_tat, push_timestamp, push_timestamp_next, push_limit_low, push_increment
+  assign check_spent = bucket_check(
+      write_spent, push_timestamp, push_timestamp_next, push_timestamp_last, push_limit_low
   );
+  assign check_fresh = bucket_check(
+      renewed, push_timestamp, push_timestamp_next, push_timestamp_last, push_limit_low
+  );
+  assign check_held = bucket_check(
+      held, push_timestamp, push_timestamp_next, push_timestamp_last, push_limit_low
+  );
+
+  assign sum_keep = prefix_sum(kept.low, HALF_W'(push_increment), 1'b0);
+  assign sum_spent = prefix_sum(write_spent.low, HALF_W'(push_increment), 1'b0);
+  assign sum_fresh = prefix_sum(renewed.low, HALF_W'(push_increment), 1'b0);
+  assign sum_held = prefix_sum(held.low, HALF_W'(push_increment), 1'b0);
+
+  always_comb begin
+    case (write_pick)
+      PICK_SPENT: begin
+        check_forward = check_spent;
+        sum_forward   = sum_spent;
+      end
+      PICK_FRESH: begin
+        check_forward = check_fresh;
+        sum_forward   = sum_fresh;
+      end
+      default: begin
+        check_forward = check_keep;
+        sum_forward   = sum_keep;
+      end
+    endcase
+  end
+
+  assign forward = push_hit && !push_window_write;
+  assign check_state = forward ? check_forward : check_held;
+  assign push_settled = forward ? write_tat : push_tat;
+  assign push_sum = forward ? sum_forward : sum_held;
+  assign push_spent = '{
+          high: push_settled[TS_W-1:HALF_W],
+          carry: push_sum[HALF_W],
+          low: push_sum[HALF_W-1:0]
+      };
 
   assign push_message = push_valid && !push_window_write && !push_window_read;
   assign gate = push_message && push_pass && push_throttled;
-  assign take_forward = gate && push_fits && step_forward.in_limit;
-  assign take_held = gate && push_fits && step_held.in_limit;
-  assign take = push_hit ? take_forward : take_held;
-  assign push_reject = gate && !(push_fits && (push_hit ? step_forward.in_limit : step_held.in_limit));
-
-  assign out_forward = !take_forward ? chain_tat : step_forward.after ? step_forward.spent : fresh;
-  assign out_held = !take_held ? push_tat : step_held.after ? step_held.spent : fresh;
-  assign tat_out = (push_hit && !push_window_write) ? out_forward : out_held;
+  assign take = gate && push_fits && check_state.in_limit;
+  assign push_reject = gate && !(push_fits && check_state.in_limit);
+  assign pick = !take ? PICK_KEEP : check_state.after ? PICK_SPENT : PICK_FRESH;
 
   assign window_read_done = push_valid && push_window_read;
   assign window_read_tat = push_hit ? write_tat : push_tat;
@@ -348,21 +439,27 @@ module hsm_ingress_throttle
     end
   end
 
-  // chain_tat holds the same state as write_tat, loaded only when the
-  // next message is of the same session. It feeds the bucket check of that
-  // message alone, which keeps the RAM and forwarding load off the loop.
-  always_ff @(posedge clk) begin
-    if (follows_push) begin
-      chain_tat <= tat_out;
-    end
-  end
-
+  // The candidates are loaded whatever the pick, so their select comes
+  // after the register
   always_ff @(posedge clk) begin
     if (push_valid && !push_window_read) begin
       write_ram     <= push_window_write || take;
       write_session <= push_session;
-      write_tat     <= tat_out;
+      write_pick    <= pick;
+      write_keep    <= push_settled;
+      write_spent   <= push_spent;
+      write_fresh   <= fresh;
     end
+  end
+
+  // The RAM, the forwarding paths and the window read take the settled
+  // state. The spent candidate is settled before the select.
+  always_comb begin
+    case (write_pick)
+      PICK_SPENT: write_tat = bucket_settle(write_spent);
+      PICK_FRESH: write_tat = write_fresh;
+      default:    write_tat = write_keep;
+    endcase
   end
 
 endmodule
