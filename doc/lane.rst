@@ -122,7 +122,7 @@ full size.
    Level write queues     4 entries a bank                           flops    reset
    Occupancy bitmaps      512 rows of 256 bits                       flops    reset
    Best prices            512 entries of valid and level             flops    reset
-   Instrument table copy  256 × 42 bits (global instrument, base)    RAM      written first
+   Instrument table copy  256 × 42 bits (global instrument, base)    flops    written first
    Command FIFO           4 commands                                 flops    reset
    Uncross rows           2 × 256 bits                               flops    written first
    Uncross quad FIFO      8 × 140 bits                               flops    reset
@@ -138,6 +138,17 @@ gate of its own (``hsm_clock_gate``), opened only by a write to that row
 and in reset. Synthesis turns a one-bit write into an enable per bit and
 leaves such enables without a gate, so the row gate is placed in the RTL
 to keep the bitmaps still while nothing is written.
+
+The instrument table copy is kept in flops at every size (parameter
+``FLOPS_ONLY`` of ``hsm_ram_sp``), because every cancel reads it. At full
+size this costs 10,794 flops a lane (256 words of 42 bits and the 42-bit
+read register) and saves the two 256 × 32 macros that the wrapper would
+otherwise use. Each word has its own write enable and is written only
+while the engine is stopped, and a read loads only the read register.
+The price ladder synthesized alone at full size, by hand with the project
+synthesis script and ``syn/hsm_unit.sdc``, has 149,411 registers against
+138,617 with the table in macros, and 2,145 µm² more area. No path into
+or out of the table misses the clock there.
 
 The fields of a record take 127 bits, so they fit the 128-bit record of
 the requirements, but the record is stored as five 32-bit slices of 160
@@ -208,7 +219,7 @@ idle cycle of their bank.
    \                  3     Occupied level, in the trailing stage: old tail's next link
                             written, level written, LEVEL
    Cancel             0     Record read, valid flag row read
-   \                  1     Record and valid flag captured
+   \                  1     Record and valid flag captured, order checks compared
    \                  2     Stale and owner checks. Level read and instrument table read,
                             first link written, valid flag cleared, slot queued for reuse.
                             An order alone at its level clears its bitmap bit and reads
@@ -544,7 +555,8 @@ engine registers.
    Sweep level            Level capture, fill, iceberg refresh
    FOK sums and rows      FOK states that change them
    Cancel target          Order read, record capture of a mass cancel, pick
-   Cancel record          Record capture
+   Cancel record and      Record capture
+   order checks
    Cancel scan word       Row load, next quad
    Uncross level, head    Level or record capture, fill, action of the side
    and slot of a side
@@ -564,9 +576,10 @@ Performance
 The following table gives the measured issue intervals and access counts,
 all from the test ``lane_perf`` with no event backpressure. The access
 counts of this table cover the record and level RAMs only, with the
-free-slot queue and instrument table accesses beside them. The access
-target counts every SRAM of the lane, and its figures are given in the
-second table below.
+free-slot queue and instrument table accesses beside them. The table copy
+is held in flops, so its read is no SRAM access. The access target counts
+every SRAM of the lane, and its figures are given in the second table
+below.
 
 .. table:: Measured performance
 
@@ -582,7 +595,8 @@ second table below.
    level
    Book accesses, add to an empty level   none          2             none
    Book accesses, cancel                  none          5 worst,      free queue 0.17,
-                                                        4.17 mean     table 1
+                                                        4.17 mean     table copy 1
+                                                                      (flops)
    Mass cancel scan, no match             4 slots a     3.66 slots a  none
                                           cycle         cycle
    Kill, 256 orders                       none          4.52 cycles   free queue 0.2
@@ -613,11 +627,15 @@ first fill is formed, and the test checks it against 15 + k/4 for 1, 16
 and 256 levels.
 
 The top-level test ``top_sram_accesses`` counts every SRAM access of the
-lane, free-slot queue and instrument table copy included, per command. It
-runs each stream backlogged, then 48 adds and 60 cancels one at a time,
-first on a fresh store and again once every slot has been used and slots
-come from the free-slot queue. The following table gives the result. The
-book column counts the record and level RAMs alone.
+lane per command, free-slot queue included. It runs on one lane of 64
+instruments and 4,096 slots. Each lane RAM wrapper tells the test whether
+the build maps it to macros or to flops, and the test counts the macros
+alone and lists every lane RAM with its mapping and its count. The
+instrument table copy is a flop array and is not counted. The test runs
+each stream backlogged, then 48 adds and 60 cancels one at a time, first on
+a fresh store and again once every slot has been used and slots come from
+the free-slot queue. The following table gives the result. The book column
+counts the record and level RAMs alone.
 
 .. table:: Lane SRAM accesses per command
 
@@ -627,19 +645,20 @@ book column counts the record and level RAMs alone.
    Add to an occupied level, mean   4      4.00          4.20          4.00
    Add to an empty level, mean      4      2.00          2.20          2.00
    Add, worst single command        4      4             5             4
-   Cancel at an occupied level,     5      5.70          5.70          4.50
+   Cancel at an occupied level,     5      4.70          4.70          4.50
    mean
-   Cancel of an order alone at its  5      2.20          2.20          1.00
+   Cancel of an order alone at its  5      1.20          1.20          1.00
    level, mean
-   Cancel, worst single command     5      7             7             5
+   Cancel, worst single command     5      6             6             5
    ================================ ====== ============= ============= ======
 
 The cancels at an occupied level are half tails and half orders in the
-middle of their level, which write two links. Every cancel reads the
-instrument table copy once, and every fifth freed slot writes a free-queue
-word, so the cancel target is missed. Once slots
-come from the free-slot queue, every fifth add reads a word back, so the
-add target is missed too.
+middle of their level, which write two links. Every fifth freed slot
+writes a free-queue word, so the mean cost of a cancel meets its target
+but a cancel that unlinks a middle order and spills a word takes 6
+accesses. Once slots come from the free-slot queue, every fifth add reads
+a word back, so the add target is missed by 0.20 on average and by one
+access at worst.
 
 The top-level test ``top_hot_instrument`` sends every message to one
 instrument with all ports backlogged and no backpressure, and logs the
@@ -682,21 +701,22 @@ estimated from fan-out, before any layout repair.
    ========================= ===========================================
    Quantity                  Value
    ========================= ===========================================
-   Cells                     274,579 (61,121 registers)
+   Cells                     277,361 (61,189 registers)
    RAM macros                71 of 2,048 × 39, 3 register files of
                              128 × 64
-   Area                      278,250 µm²
-   Worst setup slack         −42 ps, on 4 endpoints
-   Total negative slack      −124 ps
-   Layout estimate           Clock met with 79 ps to spare
+   Area                      279,290 µm²
+   Worst setup slack         −13 ps, on 56 endpoints
+   Total negative slack      −490 ps
+   Layout estimate           Clock met with 61 ps to spare
    ========================= ===========================================
 
-The four failing endpoints are the running supply of the price search
-(``store_carry`` and ``supply_low`` of stage 2, from ``part_bid``).
-Synthesis shares one adder between the running supply and the running
-demand, picks the operands with the pass flag and builds a ripple carry
-behind that select. Every path of the engines, the book and the banks meets
-the clock in this run.
+The failing endpoints are entries of a record write queue. An add that
+rests at an empty level writes its record only when the occupancy bit,
+picked from the held row, shows the level empty, and the store write mux
+selects the record by that request before the bank select and the queue
+load enables. One bitmap clock-gate latch ends at zero slack. The latest
+path of the layout estimate runs from the merge flags of a level bank
+through the merged read data to the low sums of the uncross gather.
 
 The first run of the lane with the uncross missed by 165 ps on about 500
 endpoints. The following table lists the paths that were shortened, each
@@ -709,8 +729,9 @@ without a change to the cycle figures of the lane.
    ================================== =============================================
    ``go`` to the bitmap rows          Bit writes wait one cycle in a pending
                                       register, which every row read forwards
-   Row address to the occupancy bit   The 16-level group is picked in the read
-                                      cycle and the bit from flops in the next
+   Row address to the occupancy bit   The level is held as a group number and a
+                                      decoded bit, and the bit is picked from the
+                                      held row in the next cycle
    Row address                        Owner flags and an add lookup flag select it
                                       by AND-OR
    Best-price lookup                  Only the trailing stage's write is
@@ -743,12 +764,67 @@ Synthesis sizes adders and buffers to the time that is left, so a path
 near the limit moves by some tens of ps from one run to the next when
 unrelated logic changes.
 
-The same run at the full size (256 instruments, 32,768 slots) gives 898,275
-cells (188,977 registers) and misses by 1,524 ps before repair. The failing
-paths end on the address, enable and row-select pins of the RAM macros,
-whose nets reach up to 48 macros unbuffered, and start at the occupancy bit
-and the level data that decide a read. The layout estimate of that run
-misses by 1 ps. Layout was not run.
+At the full size (256 instruments, 32,768 slots) the lane was first short
+by 1.5 ns before repair. The failing paths ended on the address, enable
+and row-select pins of the RAM macros, whose nets reached up to 48 macros
+unbuffered, and started at the occupancy bit and the level data that
+decide a read. The following table lists the changes made for the full
+size, again without a change to the cycle figures or the RAM access counts
+of the lane.
+
+.. table:: Timing changes for the full size
+
+   ================================== =============================================
+   Path                               Change
+   ================================== =============================================
+   Occupancy bit to the level banks   An add or rest read goes out under
+                                      ``read_occupied`` and the ladder ANDs the bit
+                                      into the bank enables last
+   Valid flag of a resting order      Set in the rest cycle ahead of the occupancy
+                                      bit, again with the record when the level is
+                                      occupied
+   Cancel checks to the level read    Stale, owner, instrument, kept-place and
+                                      alone compares registered with the record
+                                      capture, which a checker compares with the
+                                      held record
+   Queued writes to the read data     Newest hit of each slice picked from flops,
+                                      so the data meets one AND-OR
+   Quad sums of the uncross gather    Low 11 bits added in the capture cycle, their
+                                      carry taken into the upper part in the sum
+                                      cycle
+   RAM macro inputs                   Address, write enable and write data gated
+                                      with the row select in the RAM wrapper, so
+                                      each net reaches one row of macros (3 of the
+                                      48 of a level bank)
+   ================================== =============================================
+
+The following table gives the full-size lane synthesized as ``make synth
+SYNTH_UNITS=hsm_lane:4`` runs it, before and after these changes. Slacks before
+repair use ideal clocks and fan-out wires, and the estimate is the layout
+estimate of the synthesis log. Both columns hold the instrument table copy
+in flops (10,794 registers).
+
+.. table:: Full-size lane alone
+
+   ========================= ================ ================
+   Quantity                  Before           After
+   ========================= ================ ================
+   Cells                     945,535          964,431
+   Registers                 200,283          200,226
+   Area                      1,091,116 µm²    1,088,726 µm²
+   Worst slack before repair −1,502 ps        −17 ps
+   Total negative slack      −2,419,564 ps    −757 ps
+   Layout estimate           Met, 4 ps spare  Met, 60 ps spare
+   ========================= ================ ================
+
+No macro pin fails before repair after the changes. The 68 endpoints that
+still fail, by 17 ps at worst, are flags of the slot valid rows, whose row
+enables follow the set request from the matcher state through the
+unbuffered fan-out of 256 rows, and seven bitmap clock-gate latches end at
+zero slack. Repair buffers the flag enables. The latest path of the layout
+estimate runs in the uncross from the used-up flags through the
+fill-quantity select and a 32-bit subtraction to the level entry of a side.
+Layout was not run.
 
 Verification
 ============

@@ -78,13 +78,15 @@ class hsm_tb_activity_log;
   endfunction
 endclass
 
-// RAM accesses of one command class, by store
+// RAM accesses of one command class, by store. Lane arrays that the
+// build keeps in flops are no SRAM and are tallied apart.
 typedef struct {
   longint record;
   longint level;
   longint free_queue;
   longint table_copy;
   longint other_lane;
+  longint lane_flops;
   longint outside;
 } ram_split_t;
 
@@ -98,6 +100,9 @@ class hsm_tb_tests_figures extends hsm_tb_tests_session;
 
   string lane_ram = "u_lane.";
   string table_ram = "u_lane.u_ladder.u_table";
+
+  // Accesses of every lane RAM over the SRAM test, counted or not
+  longint lane_ram_accesses[string];
 
   function new(hsm_tb_env env, bit [63:0] seed);
     super.new(env, seed);
@@ -148,7 +153,10 @@ class hsm_tb_tests_figures extends hsm_tb_tests_session;
   endfunction
 
   function void add_split(ref ram_split_t split, input string path, input longint count);
+    if (hsm_ram_stats_pkg::contains(path, lane_ram))
+      lane_ram_accesses[path] = lane_ram_accesses.exists(path) ? lane_ram_accesses[path] + count : count;
     if (!hsm_ram_stats_pkg::contains(path, lane_ram)) split.outside += count;
+    else if (!hsm_ram_stats_pkg::is_macro(path)) split.lane_flops += count;
     else if (hsm_ram_stats_pkg::contains(path, record_ram)) split.record += count;
     else if (hsm_ram_stats_pkg::contains(path, level_ram)) split.level += count;
     else if (hsm_ram_stats_pkg::contains(path, free_ram)) split.free_queue += count;
@@ -323,11 +331,11 @@ class hsm_tb_tests_figures extends hsm_tb_tests_session;
   // SRAM accesses per command
   // ==========================================================================
   function void print_split(string label, ram_split_t split, int commands);
-    $display("sram_accesses: %s: %0.2f lane accesses a command (record %0.2f, level %0.2f, free queue %0.2f, table copy %0.2f, other lane %0.2f), book %0.2f, outside the lane %0.2f, over %0d",
+    $display("sram_accesses: %s: %0.2f lane SRAM accesses a command (record %0.2f, level %0.2f, free queue %0.2f, table copy %0.2f, other lane %0.2f), book %0.2f, lane flop arrays %0.2f not counted, outside the lane %0.2f, over %0d",
              label, real'(lane_total(split)) / commands, real'(split.record) / commands,
              real'(split.level) / commands, real'(split.free_queue) / commands, real'(split.table_copy) / commands,
              real'(split.other_lane) / commands, real'(split.record + split.level) / commands,
-             real'(split.outside) / commands, commands);
+             real'(split.lane_flops) / commands, real'(split.outside) / commands, commands);
   endfunction
 
   // Backlogged stream: mean accesses a command
@@ -366,9 +374,9 @@ class hsm_tb_tests_figures extends hsm_tb_tests_session;
         worst_split = split;
       end
     end
-    $display("sram_accesses: %s: worst single command %0d lane accesses (record %0d, level %0d, free queue %0d, table copy %0d, other lane %0d), over %0d commands",
+    $display("sram_accesses: %s: worst single command %0d lane SRAM accesses (record %0d, level %0d, free queue %0d, table copy %0d, other lane %0d, lane flop arrays %0d not counted), over %0d commands",
              label, worst, worst_split.record, worst_split.level, worst_split.free_queue, worst_split.table_copy,
-             worst_split.other_lane, messages.size());
+             worst_split.other_lane, worst_split.lane_flops, messages.size());
     expect_true(worst > 0, {label, ": lane RAM accesses counted"});
     expect_true(worst <= target, $sformatf("%s: worst single command %0d lane SRAM accesses within %0d", label, worst, target));
   endtask
@@ -477,6 +485,22 @@ class hsm_tb_tests_figures extends hsm_tb_tests_session;
     single_cost({state, ", single cancels"}, CANCEL_ACCESSES, messages, ports, worst[1]);
   endtask
 
+  // Every lane RAM that the test saw or that gave its mapping, and whether
+  // its accesses count as SRAM
+  function void print_lane_rams();
+    int counted = 0;
+    foreach (hsm_ram_stats_pkg::in_flops[path])
+      if (hsm_ram_stats_pkg::contains(path, lane_ram) && !lane_ram_accesses.exists(path))
+        lane_ram_accesses[path] = 0;
+    foreach (lane_ram_accesses[path]) begin
+      bit macro = hsm_ram_stats_pkg::is_macro(path);
+      counted += macro;
+      $display("sram_accesses: lane RAM %s, %s, %0s, %0d accesses in the test", path, hsm_ram_stats_pkg::kind(path),
+               macro ? "counted" : "not counted", lane_ram_accesses[path]);
+    end
+    expect_true(counted > 0, $sformatf("lane SRAMs counted (%0d)", counted));
+  endfunction
+
   task sram_accesses();
     real fresh_means[4], reused_means[4];
     longint fresh_worst[4], reused_worst[4];
@@ -522,6 +546,7 @@ class hsm_tb_tests_figures extends hsm_tb_tests_session;
     wait_sent();
     finish_check("sram_accesses", 400);
     expect_true(rejects() == 0, $sformatf("every command accepted (%0d rejects)", rejects()));
+    print_lane_rams();
     $display("sram_accesses: summary: add mean %0.2f occupied, %0.2f empty, worst %0d (target %0d); cancel mean %0.2f occupied, %0.2f alone, worst %0d (target %0d), fresh store",
              fresh_means[0], fresh_means[2], fresh_worst[0], ADD_ACCESSES, fresh_means[1], fresh_means[3],
              fresh_worst[1], CANCEL_ACCESSES);

@@ -51,6 +51,15 @@ module hsm_cancel
   logic find_best, find_best_n;
   logic cross_buy, cross_buy_n;
   logic cross_sell, cross_sell_n;
+
+  // The check cycle takes the order checks from flops set in the capture
+  // cycle, so the level read of an unlink or a kept replace is decided
+  // from a few flops and not from the record compares
+  logic check_stale;
+  logic check_not_owner;
+  logic check_mismatch;
+  logic check_keep;
+  logic check_alone;
   logic [SCAN_ROW_W-1:0] scan_word, scan_word_n;
   logic [SCAN_INDEX_W-1:0] scan_row, scan_row_n;
   logic [3:0] quad_mask, quad_mask_n;
@@ -205,6 +214,7 @@ module hsm_cancel
     store.quad_mask         = '0;
 
     ladder.read             = 1'b0;
+    ladder.read_occupied    = 1'b0;
     ladder.read_instr       = rec.instr;
     ladder.read_side        = rec.side;
     ladder.read_level       = rec.level;
@@ -273,16 +283,15 @@ module hsm_cancel
         if (port.go) begin
           if (mass) begin
             unlink = 1'b1;
-          end else if (!slot_valid || (rec.gen != target.gen)) begin
+          end else if (check_stale) begin
             port.emit   = 1'b1;
             port.evt    = reject_event(cmd, RSN_UNKNOWN_ORDER);
             port.finish = 1'b1;
-          end else if ((rec.session != cmd.session) &&
-                       !(cmd.priv_firm && (cmd.firm == rec.firm))) begin
+          end else if (check_not_owner) begin
             port.emit   = 1'b1;
             port.evt    = reject_event(cmd, RSN_NOT_OWNER);
             port.finish = 1'b1;
-          end else if ((cmd.op == CMD_REPLACE) && (rec.instr != cmd.local_instr)) begin
+          end else if (check_mismatch) begin
             port.emit   = 1'b1;
             port.evt    = reject_event(cmd, RSN_INSTRUMENT_MISMATCH);
             port.finish = 1'b1;
@@ -291,7 +300,7 @@ module hsm_cancel
             port.emit   = 1'b1;
             port.evt    = reject_event(cmd, RSN_POST_ONLY);
             port.finish = 1'b1;
-          end else if (!removes && (cmd.level == rec.level) && (cmd.quantity < rec.open)) begin
+          end else if (check_keep) begin
             // Lower quantity at the same price keeps the place
             store.write = 1'b1;
             store.write_mask = SLICE_QTY;
@@ -317,7 +326,7 @@ module hsm_cancel
         end
         if (unlink) begin
           // Unlink, for a cancel and for a replace that moves
-          if (!rec_alone) begin
+          if (!check_alone) begin
             ladder.read = 1'b1;
           end
           if (rec_head && !rec_tail) begin
@@ -587,6 +596,17 @@ module hsm_cancel
       slot_valid <= slot_valid_n;
       cross_buy  <= cross_buy_n;
       cross_sell <= cross_sell_n;
+    end
+  end
+
+  // Order checks, compared beside the record capture
+  always_ff @(posedge clk) begin
+    if (rec_load) begin
+      check_stale     <= !slot_valid_n || (rd.gen != target.gen);
+      check_not_owner <= (rd.session != cmd.session) && !(cmd.priv_firm && (cmd.firm == rd.firm));
+      check_mismatch  <= (cmd.op == CMD_REPLACE) && (rd.instr != cmd.local_instr);
+      check_keep      <= !removes && (cmd.level == rd.level) && (cmd.quantity < rd.open);
+      check_alone     <= (rd.prev == target.slot) && (rd.next == target.slot);
     end
   end
 

@@ -7,8 +7,10 @@ interface hsm_ladder_if;
   import hsm_pkg::*;
   import hsm_lane_pkg::*;
 
-  // Level read, data in the next cycle
+  // Level read, data in the next cycle. A read under read_occupied is made
+  // only when the row read of the last cycle found its level occupied.
   logic                            read;
+  logic                            read_occupied;
   logic        [LOCAL_INSTR_W-1:0] read_instr;
   logic                            read_side;
   logic        [      LEVEL_W-1:0] read_level;
@@ -63,6 +65,7 @@ interface hsm_ladder_if;
 
   modport ladder(
       input read,
+      input read_occupied,
       input read_instr,
       input read_side,
       input read_level,
@@ -106,6 +109,7 @@ interface hsm_ladder_if;
 
   modport matcher(
       output read,
+      output read_occupied,
       output read_instr,
       output read_side,
       output read_level,

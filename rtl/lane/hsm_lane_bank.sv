@@ -140,15 +140,28 @@ module hsm_lane_bank #(
     end
   end
 
+  // The newest hit of each slice is picked from flops while the RAM is
+  // read, so the data meets one AND-OR and not a chain of four selects
+  logic [QUEUE_DEPTH-1:0] take     [SLICES];
+  logic [QUEUE_DEPTH-1:0] slice_hit[SLICES];
+
   always_comb begin
-    read_data = ram_data;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (hit_q[i]) begin
-        for (int s = 0; s < SLICES; s++) begin
-          if (queue_mask[i][s]) begin
-            read_data[s*SLICE_W+:SLICE_W] = queue_data[i][s*SLICE_W+:SLICE_W];
-          end
-        end
+    for (int s = 0; s < SLICES; s++) begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        slice_hit[s][i] = hit_q[i] && queue_mask[i][s];
+      end
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        take[s][i] = slice_hit[s][i] && ((slice_hit[s] >> (i + 1)) == '0);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLICES; s++) begin
+      read_data[s*SLICE_W+:SLICE_W] = (take[s] == '0) ? ram_data[s*SLICE_W+:SLICE_W] : '0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        read_data[s*SLICE_W+:SLICE_W] = read_data[s*SLICE_W+:SLICE_W] |
+            (take[s][i] ? queue_data[i][s*SLICE_W+:SLICE_W] : '0);
       end
     end
   end

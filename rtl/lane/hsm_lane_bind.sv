@@ -39,7 +39,7 @@ bind hsm_lane hsm_lane_chk u_lane_chk (
       u_matcher.post_valid && u_matcher.post.rec_write
     }),
     .level_reads({
-      u_matcher.own_ladder.read,
+      u_matcher.own_ladder.read || (u_matcher.own_ladder.read_occupied && u_ladder.row_occupied),
       u_matcher.sweep_ladder.read,
       u_matcher.cancel_ladder.read,
       u_matcher.sweep_ladder.quad_read,
@@ -57,6 +57,22 @@ bind hsm_lane hsm_lane_chk u_lane_chk (
                      (!u_matcher.uncross_ladder.bit_write || u_matcher.uncross_owns) &&
                      (!u_matcher.own_ladder.bit_write ||
                       !(u_matcher.sweep_owns || u_matcher.cancel_owns || u_matcher.uncross_owns))),
+    .order_check(u_matcher.u_cancel.state == 4'd3),
+    .order_checks_agree({
+      u_matcher.u_cancel.mass || (u_matcher.u_cancel.check_stale ===
+       (!u_matcher.u_cancel.slot_valid ||
+        (u_matcher.u_cancel.rec.gen != u_matcher.u_cancel.target.gen))),
+      u_matcher.u_cancel.check_not_owner ===
+       ((u_matcher.u_cancel.rec.session != u_matcher.cmd.session) &&
+        !(u_matcher.cmd.priv_firm && (u_matcher.cmd.firm == u_matcher.u_cancel.rec.firm))),
+      u_matcher.u_cancel.check_mismatch ===
+       ((u_matcher.cmd.op == CMD_REPLACE) &&
+        (u_matcher.u_cancel.rec.instr != u_matcher.cmd.local_instr)),
+      u_matcher.u_cancel.check_keep ===
+       (!u_matcher.u_cancel.removes && (u_matcher.cmd.level == u_matcher.u_cancel.rec.level) &&
+        (u_matcher.cmd.quantity < u_matcher.u_cancel.rec.open)),
+      u_matcher.u_cancel.check_alone === u_matcher.u_cancel.rec_alone
+    }),
     .level_writes({
       u_matcher.own_ladder.write,
       u_matcher.sweep_ladder.write,

@@ -182,6 +182,7 @@ module hsm_lane_book_mux
   always_comb begin
     main_ladder.read = own_ladder.read || sweep_ladder.read || cancel_ladder.read ||
         uncross_ladder.read;
+    main_ladder.read_occupied = own_ladder.read_occupied;
     main_ladder.read_instr = sweep_owns ? sweep_ladder.read_instr :
         cancel_owns ? cancel_ladder.read_instr :
         uncross_owns ? uncross_ladder.read_instr : own_ladder.read_instr;

@@ -34,7 +34,9 @@ module hsm_lane_chk
     input logic row_write_own_level,
     input logic best_lookup,
     input logic engine_best_write,
-    input logic bit_write_owned
+    input logic bit_write_owned,
+    input logic order_check,
+    input logic [4:0] order_checks_agree
 );
 
   a_command_held :
@@ -102,6 +104,13 @@ module hsm_lane_chk
   a_bit_owner :
   assert property (@(posedge clk) disable iff (!rst_n) bit_write_owned)
   else $error("bitmap write by an engine that does not own the book");
+
+  // The order checks are compared in the capture cycle and held. A record
+  // that was not read holds unknown bits, so the checks are compared with
+  // their unknowns.
+  a_order_checks :
+  assert property (@(posedge clk) disable iff (!rst_n) order_check |-> &order_checks_agree)
+  else $error("held cancel checks differ from the record (%b)", order_checks_agree);
 
   a_cancel_start :
   assert property (@(posedge clk) disable iff (!rst_n) cancel_start |-> cancel_idle || cancel_done)

@@ -380,6 +380,7 @@ module hsm_matcher
     own_store.quad_mask = '0;
 
     own_ladder.read = 1'b0;
+    own_ladder.read_occupied = 1'b0;
     own_ladder.read_instr = agg_instr;
     own_ladder.read_side = agg_side;
     own_ladder.read_level = agg_level;
@@ -444,7 +445,8 @@ module hsm_matcher
 
       // The level read goes out before the slot decision, so its enable
       // depends on flops only. A reject or a wait for the free-slot queue
-      // leaves the read unused.
+      // leaves the read unused. The occupancy bit is applied in the ladder,
+      // beside the bank enables, because it arrives late.
       S_ADD_DECIDE: begin
         if (go) begin
           if (crosses) begin
@@ -452,7 +454,7 @@ module hsm_matcher
             own_ladder.read_side = !agg_side;
             own_ladder.read_level = best_opp.level;
           end else begin
-            own_ladder.read = (agg_tif == TIF_REST) && own_ladder.row_occupied;
+            own_ladder.read_occupied = agg_tif == TIF_REST;
           end
           if (!replace_mode && agg_post_only && crosses) begin
             emit     = 1'b1;
@@ -502,15 +504,18 @@ module hsm_matcher
         end
       end
 
-      // Rest at an empty level, or read the occupied one
+      // Rest at an empty level, or read the occupied one. The valid flag is
+      // set ahead of the occupancy bit, so its row enables wait for no
+      // ladder result. An occupied level sets it again with the record in
+      // the next cycle, and no flag read comes in between.
       S_REST: begin
         if (go) begin
+          own_ladder.read_occupied = 1'b1;
+          own_store.valid_set      = 1'b1;
           if (own_ladder.row_occupied) begin
-            own_ladder.read = 1'b1;
-            state_n         = S_REST_DATA;
+            state_n = S_REST_DATA;
           end else begin
             own_store.write      = 1'b1;
-            own_store.valid_set  = 1'b1;
             own_ladder.write     = 1'b1;
             own_ladder.bit_write = 1'b1;
             if (!best_own.valid || !better_or_equal(agg_side, best_own.level, agg_level)) begin

@@ -45,11 +45,24 @@ module hsm_price_ladder
   // Level banks, interleaved on level bits [1:0]
   // ==========================================================================
 
-  logic [LEVEL_ENTRY_W-1:0] bank_data [BANKS];
+  logic [LEVEL_ENTRY_W-1:0] bank_data    [BANKS];
   logic [        BANKS-1:0] room_ok;
   logic [              1:0] read_bank;
+  logic                     row_occupied;
+  logic                     level_read;
+  logic [        BANKS-1:0] bank_read;
+
+  // The occupancy bit comes last, so a read under read_occupied adds one
+  // gate to the bank enables
+  assign level_read = port.read || (port.read_occupied && row_occupied);
 
   for (genvar b = 0; b < BANKS; b++) begin : g_banks
+    logic bank_select;
+
+    assign bank_select = port.read_level[1:0] == 2'(b);
+    assign bank_read[b] = (port.read && bank_select) || (port.quad_read && port.quad_mask[b]) ||
+        (port.read_occupied && bank_select && row_occupied);
+
     hsm_lane_bank #(
         .DEPTH      (BANK_DEPTH),
         .SLICE_W    (LEVEL_ENTRY_W),
@@ -59,8 +72,7 @@ module hsm_price_ladder
     ) u_bank (
         .clk(clk),
         .rst_n(rst_n),
-        .read((port.read && (port.read_level[1:0] == 2'(b))) ||
-              (port.quad_read && port.quad_mask[b])),
+        .read(bank_read[b]),
         .read_addr(port.quad_read ? bank_addr(
             port.quad_instr[INSTR_BITS-1:0], port.quad_side, port.quad_level[b][LEVEL_W-1:2]
         ) : bank_addr(
@@ -81,7 +93,7 @@ module hsm_price_ladder
   assign port.write_room = &room_ok;
 
   always_ff @(posedge clk) begin
-    if (port.read) begin
+    if (level_read) begin
       read_bank <= port.read_level[1:0];
     end
   end
@@ -99,15 +111,21 @@ module hsm_price_ladder
   logic [NUM_LEVELS-1:0] row_q;
   logic row_side_q;
 
-  // The occupancy bit is picked in two steps: the group of 16 levels in the
-  // read cycle and the bit within it from flops in the next. The row
-  // address arrives late, and the result has time to spare.
+  // The occupancy bit is picked from the held row in the cycle after the
+  // read, because the row address arrives late and the row select leaves
+  // no time in the read cycle. The level is held as a group number and a
+  // decoded bit, so a 16-way select and an AND-OR form the bit and the bank
+  // enables get it a few gates from the flops.
   localparam int GROUP_W = 16;
   localparam int GROUP_INDEX_W = $clog2(GROUP_W);
+  localparam int GROUP_SELECT_W = LEVEL_W - GROUP_INDEX_W;
 
-  logic [GROUP_W-1:0] occupied_group;
-  logic [GROUP_W-1:0] occupied_group_q;
-  logic [GROUP_INDEX_W-1:0] occupied_bit_q;
+  logic [GROUP_SELECT_W-1:0] occupied_select_q;
+  logic [       GROUP_W-1:0] occupied_mask_q;
+  logic [       GROUP_W-1:0] occupied_group;
+  logic                      same_write;
+  logic                      same_write_q;
+  logic                      same_value_q;
 
   assign bit_row  = {port.bit_instr[INSTR_BITS-1:0], port.bit_side};
   assign read_row = {port.row_instr[INSTR_BITS-1:0], port.row_side};
@@ -173,14 +191,8 @@ module hsm_price_ladder
     end
   end
 
-  // A bit written in the same cycle reaches only the occupancy group
-  always_comb begin
-    occupied_group = read_row_word[GROUP_W*port.row_level[LEVEL_W-1:GROUP_INDEX_W]+:GROUP_W];
-    if (port.bit_write && (bit_row == read_row) &&
-        (port.bit_level[LEVEL_W-1:GROUP_INDEX_W] == port.row_level[LEVEL_W-1:GROUP_INDEX_W])) begin
-      occupied_group[port.bit_level[GROUP_INDEX_W-1:0]] = port.bit_value;
-    end
-  end
+  // A bit written in the same cycle reaches only the occupancy bit
+  assign same_write = port.bit_write && (bit_row == read_row) && (port.bit_level == port.row_level);
 
   // The levels behind row_level are masked in the read cycle, so the next
   // cycle holds only the search: lower levels for bids, higher for asks.
@@ -200,11 +212,13 @@ module hsm_price_ladder
 
   always_ff @(posedge clk) begin
     if (port.row_read) begin
-      row_q            <= read_row_word;
-      behind_q         <= read_row_word & behind_mask;
-      occupied_group_q <= occupied_group;
-      occupied_bit_q   <= port.row_level[GROUP_INDEX_W-1:0];
-      row_side_q       <= port.row_side;
+      row_q             <= read_row_word;
+      behind_q          <= read_row_word & behind_mask;
+      occupied_select_q <= port.row_level[LEVEL_W-1:GROUP_INDEX_W];
+      occupied_mask_q   <= GROUP_W'(1) << port.row_level[GROUP_INDEX_W-1:0];
+      same_write_q      <= same_write;
+      same_value_q      <= port.bit_value;
+      row_side_q        <= port.row_side;
     end
   end
 
@@ -229,7 +243,9 @@ module hsm_price_ladder
   assign port.row_found       = (row_side_q == SIDE_BUY) ? bid_found : ask_found;
   assign port.row_found_level = (row_side_q == SIDE_BUY) ? bid_level : ask_level;
 
-  assign port.row_occupied    = occupied_group_q[occupied_bit_q];
+  assign occupied_group       = row_q[GROUP_W*occupied_select_q+:GROUP_W];
+  assign row_occupied         = same_write_q ? same_value_q : |(occupied_group & occupied_mask_q);
+  assign port.row_occupied    = row_occupied;
   assign port.row_bits        = row_q;
 
   // ==========================================================================
@@ -292,10 +308,13 @@ module hsm_price_ladder
     end
   end
 
+  // Kept in flops at every size, because each cancel reads it and a macro
+  // read would count against the cancel's SRAM budget
   hsm_ram_sp #(
-      .DEPTH  (LANE_INSTRUMENTS),
-      .SLICE_W(LANE_INSTR_W),
-      .SLICES (1)
+      .DEPTH     (LANE_INSTRUMENTS),
+      .SLICE_W   (LANE_INSTR_W),
+      .SLICES    (1),
+      .FLOPS_ONLY(1'b1)
   ) u_table (
       .clk  (clk),
       .ce   (table_write || port.table_read),

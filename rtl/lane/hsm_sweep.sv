@@ -275,6 +275,7 @@ module hsm_sweep
     store.scan_row          = '0;
 
     ladder.read             = 1'b0;
+    ladder.read_occupied    = 1'b0;
     ladder.read_instr       = sweep.instr;
     ladder.read_side        = opp_side;
     ladder.read_level       = cur_level;

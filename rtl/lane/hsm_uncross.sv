@@ -370,6 +370,7 @@ module hsm_uncross
     store.quad_mask        = '0;
 
     ladder.read            = 1'b0;
+    ladder.read_occupied   = 1'b0;
     ladder.read_instr      = instr;
     ladder.read_side       = side_sel;
     ladder.read_level      = side_level[side_sel];

@@ -33,6 +33,8 @@ module hsm_uncross_gather
   localparam int QUADS = NUM_LEVELS / 4;
   localparam int FIFO_DEPTH = 8;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int LOW_W = 11;
+  localparam int HIGH_W = TOTAL_W - LOW_W;
 
   typedef enum logic [1:0] {
     P_IDLE,
@@ -131,8 +133,9 @@ module hsm_uncross_gather
   logic                      sum_last;
   logic                      sum_side;
   logic   [QUAD_INDEX_W-1:0] sum_quad;
-  logic   [     TOTAL_W-1:0] sum_visible [4];
-  logic   [     TOTAL_W-1:0] sum_hidden  [4];
+  logic   [         LOW_W:0] sum_low     [4];
+  logic   [      HIGH_W-1:0] sum_visible [4];
+  logic   [      HIGH_W-1:0] sum_hidden  [4];
 
   logic                      fifo_ready;
   logic   [     COUNT_W-1:0] fifo_count;
@@ -240,15 +243,33 @@ module hsm_uncross_gather
     end
   end
 
+  // The level total is added in two parts. The low 11 bits are added in the
+  // capture cycle, behind the RAM and the merge, and their carry goes into
+  // the upper part in the sum cycle, because one full-width add does not
+  // fit the sum cycle beside the FIFO write.
   always_ff @(posedge clk) begin
     if (data_valid) begin
       sum_last <= data_last;
       sum_side <= data_side;
       sum_quad <= data_quad;
       for (int b = 0; b < 4; b++) begin
-        sum_visible[b] <= data_mask[b] ? entries[b].visible : '0;
-        sum_hidden[b]  <= data_mask[b] ? entries[b].hidden : '0;
+        sum_low[b] <= data_mask[b] ? (LOW_W + 1)'(entries[b].visible[LOW_W-1:0]) +
+            (LOW_W + 1)'(entries[b].hidden[LOW_W-1:0]) : '0;
+        sum_visible[b] <= data_mask[b] ? entries[b].visible[TOTAL_W-1:LOW_W] : '0;
+        sum_hidden[b] <= data_mask[b] ? entries[b].hidden[TOTAL_W-1:LOW_W] : '0;
       end
+    end
+  end
+
+  logic [TOTAL_SUM_W-1:0] sum_total[4];
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      sum_total[b] = {
+        (TOTAL_SUM_W - LOW_W)'(sum_visible[b]) + (TOTAL_SUM_W - LOW_W)'(sum_hidden[b]) +
+            (TOTAL_SUM_W - LOW_W)'(sum_low[b][LOW_W]),
+        sum_low[b][LOW_W-1:0]
+      };
     end
   end
 
@@ -257,10 +278,10 @@ module hsm_uncross_gather
     sum_token.last    = sum_last;
     sum_token.side    = sum_side;
     sum_token.quad    = sum_quad;
-    sum_token.total_0 = TOTAL_SUM_W'(sum_visible[0]) + TOTAL_SUM_W'(sum_hidden[0]);
-    sum_token.total_1 = TOTAL_SUM_W'(sum_visible[1]) + TOTAL_SUM_W'(sum_hidden[1]);
-    sum_token.total_2 = TOTAL_SUM_W'(sum_visible[2]) + TOTAL_SUM_W'(sum_hidden[2]);
-    sum_token.total_3 = TOTAL_SUM_W'(sum_visible[3]) + TOTAL_SUM_W'(sum_hidden[3]);
+    sum_token.total_0 = sum_total[0];
+    sum_token.total_1 = sum_total[1];
+    sum_token.total_2 = sum_total[2];
+    sum_token.total_3 = sum_total[3];
   end
 
   // ==========================================================================

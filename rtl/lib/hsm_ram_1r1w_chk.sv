@@ -14,7 +14,12 @@ module hsm_ram_1r1w_chk #(
 
   string path;
 
-  initial path = $sformatf("%m");
+  // The wrapper tells whether it maps to macros or flops, so that a test can
+  // count SRAM accesses alone
+  initial begin
+    path = $sformatf("%m");
+    hsm_ram_stats_pkg::enroll(path, !hsm_ram_1r1w.USE_MACRO);
+  end
 
   always @(posedge clk) begin
     if (re === 1'b1) begin

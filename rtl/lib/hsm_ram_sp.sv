@@ -3,14 +3,16 @@
 // ============================================================================
 
 // Arrays over FLOP_MAX_BITS map to ASAP7 macros, each slice to its own
-// column of macros, so a slice write needs no mask. Read data appears one
-// cycle after a read and holds until the next read.
+// column of macros, so a slice write needs no mask. FLOPS_ONLY keeps an
+// array of any size in flops. Read data appears one cycle after a read and
+// holds until the next read.
 module hsm_ram_sp #(
-    parameter int DEPTH   = 256,
-    parameter int SLICE_W = 32,
-    parameter int SLICES  = 1,
-    parameter int ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    parameter int WIDTH   = SLICE_W * SLICES
+    parameter int DEPTH      = 256,
+    parameter int SLICE_W    = 32,
+    parameter int SLICES     = 1,
+    parameter bit FLOPS_ONLY = 1'b0,
+    parameter int ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter int WIDTH      = SLICE_W * SLICES
 ) (
     input  logic              clk,
     input  logic              ce,
@@ -22,7 +24,7 @@ module hsm_ram_sp #(
 
   localparam int FLOP_MAX_BITS = 4096;
   localparam int TOTAL_BITS = DEPTH * WIDTH;
-  localparam bit USE_MACRO = TOTAL_BITS > FLOP_MAX_BITS;
+  localparam bit USE_MACRO = !FLOPS_ONLY && (TOTAL_BITS > FLOP_MAX_BITS);
 
   // Macro choice: 256 x 32 for shallow arrays, 2048 x 39 otherwise
   localparam bit SHALLOW = DEPTH <= 256;
@@ -41,10 +43,14 @@ module hsm_ram_sp #(
 
     logic [WIDTH-1:0] mem[DEPTH];
 
-    always_ff @(posedge clk) begin
-      for (int s = 0; s < SLICES; s++) begin
-        if (ce && we[s]) begin
-          mem[addr][s*SLICE_W+:SLICE_W] <= wdata[s*SLICE_W+:SLICE_W];
+    // Each word is written at a fixed index, so synthesis builds registers
+    // rather than a memory and takes arrays over its memory limit
+    for (genvar w = 0; w < DEPTH; w++) begin : g_words
+      always_ff @(posedge clk) begin
+        for (int s = 0; s < SLICES; s++) begin
+          if (ce && we[s] && (addr == ADDR_W'(w))) begin
+            mem[w][s*SLICE_W+:SLICE_W] <= wdata[s*SLICE_W+:SLICE_W];
+          end
         end
       end
     end
@@ -91,6 +97,20 @@ module hsm_ram_sp #(
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_rows
+
+      // Address, write enables and write data reach only the selected row,
+      // so each net drives one row of macros and not every macro of the
+      // array. An unselected macro ignores all three.
+      logic                    row_select;
+      logic [MACRO_ADDR_W-1:0] row_addr;
+      logic [      SLICES-1:0] row_we;
+      logic [       WIDTH-1:0] row_wdata;
+
+      assign row_select = row == ROW_W'(r);
+      assign row_addr   = row_select ? macro_addr : '0;
+      assign row_we     = row_select ? we : '0;
+      assign row_wdata  = row_select ? wdata : '0;
+
       for (genvar s = 0; s < SLICES; s++) begin : g_slices
 
         logic             slice_ce;
@@ -98,11 +118,11 @@ module hsm_ram_sp #(
         logic [PAD_W-1:0] slice_rdata;
 
         // A write leaves the slices it does not touch deselected
-        assign slice_ce = ce && (row == r) && (read || we[s]);
+        assign slice_ce = ce && row_select && (read || we[s]);
         if (PAD_W > SLICE_W) begin : g_pad
-          assign slice_wdata = {{(PAD_W - SLICE_W) {1'b0}}, wdata[s*SLICE_W+:SLICE_W]};
+          assign slice_wdata = {{(PAD_W - SLICE_W) {1'b0}}, row_wdata[s*SLICE_W+:SLICE_W]};
         end else begin : g_no_pad
-          assign slice_wdata = wdata[s*SLICE_W+:SLICE_W];
+          assign slice_wdata = row_wdata[s*SLICE_W+:SLICE_W];
         end
         assign row_data[r][s*SLICE_W+:SLICE_W] = slice_rdata[SLICE_W-1:0];
 
@@ -116,8 +136,8 @@ module hsm_ram_sp #(
             fakeram7_256x32 u_macro (
                 .clk   (clk),
                 .ce_in (slice_ce),
-                .we_in (we[s]),
-                .addr_in(macro_addr),
+                .we_in (row_we[s]),
+                .addr_in(row_addr),
                 .wd_in (slice_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rd_out(slice_rdata[c*MACRO_WIDTH+:MACRO_WIDTH])
             );
@@ -125,8 +145,8 @@ module hsm_ram_sp #(
             fakeram7_2048x39 u_macro (
                 .clk   (clk),
                 .ce_in (slice_ce),
-                .we_in (we[s]),
-                .addr_in(macro_addr),
+                .we_in (row_we[s]),
+                .addr_in(row_addr),
                 .wd_in (slice_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rd_out(slice_rdata[c*MACRO_WIDTH+:MACRO_WIDTH])
             );

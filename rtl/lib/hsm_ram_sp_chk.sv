@@ -12,7 +12,12 @@ module hsm_ram_sp_chk #(
 
   string path;
 
-  initial path = $sformatf("%m");
+  // The wrapper tells whether it maps to macros or flops, so that a test can
+  // count SRAM accesses alone
+  initial begin
+    path = $sformatf("%m");
+    hsm_ram_stats_pkg::enroll(path, !hsm_ram_sp.USE_MACRO);
+  end
 
   always @(posedge clk) begin
     if (ce === 1'b1) begin
