@@ -369,8 +369,11 @@ Window access
 
 The window word is ``{session_flags_t, session_entry_t}`` (131 bits, flags
 in bits 130:128). ``req`` is held until ``ack``. Traffic owns the RAMs. A
-request is granted in the first cycle in which the decode stage holds
-neither a message that reads the entry RAM nor an injected kill. When a
+request is granted in the first cycle in which the decode stage holds no
+message other than a heartbeat or a raise. The grant is decided by the
+message type alone, so a message that reads no entry (another port's
+session, or one not configured) also holds the request off, and the
+session flag lookup stays off TREADY and the flag write enables. When a
 request has waited 3 cycles without a grant, TREADY is held low for one
 cycle, and no kill is injected, so that a free cycle follows. The grant
 therefore comes at most 4 cycles after ``req`` rises. The following table
@@ -385,14 +388,17 @@ gives the rest.
                         ``tat`` carried down the pipeline and written in
                         grant + 3. Applies to every beat accepted in the
                         cycle before ``ack`` or later.
-   Read    grant + 2    ``rdata`` valid in the ``ack`` cycle. It holds the
+   Read    grant + 3    ``rdata`` valid in the ``ack`` cycle. It holds the
                         flags, entry and ``tat`` as they stand after every
                         beat accepted before the grant cycle, kills and
                         tokens included.
    ======= ============ ======================================================
 
 ``ack`` therefore comes at most 5 cycles after ``req`` rises for a write
-and 6 for a read. A write from the register block during traffic takes
+and 7 for a read. The ``tat`` of a read is taken from the push stage of the
+throttle in grant + 2, and ``rdata`` is registered in the port in that
+cycle and held until the next read, so the register block sees only flops
+on ``rdata``. A write from the register block during traffic takes
 effect at no defined point in the message sequence. In-band control
 messages are the replay-safe path.
 
@@ -439,7 +445,7 @@ is enabled, because the enable rises in the first cycle.
 Implementation
 ==============
 
-The unit was synthesized by ``make synth BUILD=build/csr_ingress
+The unit was synthesized by ``make synth BUILD=build/window_read
 SYNTH_UNITS='hsm_csr:1 hsm_ingress:16'`` at full size, with the port
 budgets of ``syn/hsm_unit.sdc`` and the 1,667 ps clock. The following table
 gives one instance. The slack before repair takes wires by fan-out alone,
@@ -450,27 +456,42 @@ and the estimate is the synthesis estimate of the layout.
    ================================== =====================================
    Figure                             Value
    ================================== =====================================
-   Worst slack before repair          +70 ps (decode registers, from the
-                                      table request input)
-   Slack, layout estimate             +50 ps (entry RAM to the limit sum)
+   Worst slack before repair          +63 ps (check-stage timestamp to the
+                                      FIFO entry)
+   Slack, layout estimate             +57 ps
    Total negative slack               0
-   Cells                              10,776
-   Flops                              2,455
-   Area                               6,050 µm²
+   Cells                              10,926
+   Flops                              2,520
+   Area                               6,075 µm²
    Macros                             2 × 256 × 32 RAM, 14 × 128 × 64
                                       register file (12 for the FIFO)
    ================================== =====================================
 
-Synthesis is timing driven and recovers area once a path meets the clock,
-so small changes elsewhere in the unit move the worst paths. The path from
-the ``pop`` input into the RAM count of ``hsm_fifo_ram`` moved by well over
-100 ps in trial syntheses that differed in the throttle alone, and is the
-one to watch. So is the window read data, which runs from the pick through
-the settling sum and on into the register block, a path that the unit
-budgets split in two. An earlier form of the throttle, which selected the new
-state in the push stage and fed it straight back, missed by 21 ps before
-repair in its 64-bit compare, sum and select, and the one-lane build of
-``make pnr`` missed by 102 ps there. Layout has not been run on the unit.
+Synthesis is timing driven and trades the spare time of a path that meets
+the clock for area, so small changes elsewhere in the unit move the worst
+paths by tens of picoseconds. The path from the ``pop`` input into the RAM
+count of ``hsm_fifo_ram`` moved by well over 100 ps in trial syntheses that
+differed in the throttle alone, and is the one to watch. An earlier form of
+the throttle, which selected the new state in the push stage and fed it
+straight back, missed by 21 ps before repair in its 64-bit compare, sum and
+select, and the one-lane build of ``make pnr`` missed by 102 ps there.
+
+The unit budgets split the paths that leave the unit, so they were also
+checked in the synthesis step of ``make pnr BUILD=build/window_read`` (one
+lane, ``syn/hsm.sdc``).
+There the worst path into the session window registers of the register
+block (``sess_data_q``) ran from the pick of the throttle through the
+settling sum and the read data, and met the clock by only 29 ps before
+repair. The read data is therefore registered in the port (section 6.2),
+and that path now starts at the APB address with 498 ps to spare. The same
+build missed by 63 ps from the decode stage through the session flag
+lookup, the grant and the flag write enables, which the grant rule of
+section 6.2 removes, and then by 10 ps from the pick to the kill target,
+whose enable now leaves out the verdict. After the three changes the worst
+ingress path, from the pick to the kill mark, meets with 17 ps to spare
+before repair, and the build, with the other units as they stood then, had
+no failing path. Layout has not been run
+on the unit.
 
 Verification
 ============

@@ -231,9 +231,10 @@ the build does not have are not built and read 0.
 
 The unit testbench (``dv/unit/csr``) drives APB transfers with random gaps
 and strobes against a register model written from the map above, and
-answers the table requests with models that acknowledge after 0 to 6
-cycles. Its counter model counts the events it drives with the lag given
-in section 6, and checks every LO and HI read against the values of the
+answers the table requests with models that acknowledge after 0 to 7
+cycles, the longest session read of a port under traffic included. Its
+counter model counts the events it drives with the lag given in section 6,
+and checks every LO and HI read against the values of the
 cycle in which the read takes its value and the latch rule. The testbench
 also runs as a one-lane build (``tb_csr_one_lane``) to check that the lanes
 the build does not have read 0. A bound checker (``hsm_csr_chk``) asserts
@@ -276,7 +277,7 @@ of the top-level random matching test on one and four lanes, with ACTIVITY
 cleared to a random value and set again 60 times during 3,000 messages,
 passed its scoreboard.
 
-The block was synthesized by ``make synth BUILD=build/csr_ingress
+The block was synthesized by ``make synth BUILD=build/window_read
 SYNTH_UNITS='hsm_csr:1 hsm_ingress:16'`` (slow corner, ``syn/hsm_unit.sdc``,
 1,667 ps clock). The following table gives the result.
 
@@ -300,3 +301,10 @@ and decoded it in the wait state, missed by 123 ps before repair through
 the select tree of the read mux, whose nets fanned out to up to 79 pins,
 and met the layout estimate by 4 ps. It had 45,422 cells and 9,462
 registers.
+
+The unit budgets split the session window read between the ports and this
+block. In the synthesis step of ``make pnr BUILD=build/window_read`` (one
+lane, ``syn/hsm.sdc``) the worst path into ``sess_data_q`` ran from the
+throttle of a port through its read data and met the clock by only 29 ps
+before repair. Each port now registers its read data, and the worst path
+into ``sess_data_q`` starts at the APB address with 498 ps to spare.

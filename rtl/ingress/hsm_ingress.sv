@@ -201,6 +201,7 @@ module hsm_ingress
   logic                                 csr_busy;
   logic                                 csr_ack;
   logic                                 csr_read_check;
+  logic                                 csr_read_take;
   logic                                 csr_read_ack;
   logic                                 table_ack;
   logic           [     CSR_WAIT_W-1:0] csr_wait;
@@ -209,6 +210,8 @@ module hsm_ingress
   logic           [       CONFIG_W-1:0] csr_config;
   logic                                 window_read_done;
   logic           [           TS_W-1:0] window_read_tat;
+  session_flags_t                       read_flags_q;
+  logic           [           TS_W-1:0] read_tat_q;
   logic                                 ram_ce;
   logic           [  CONFIG_SLICES-1:0] ram_we;
   logic           [LOCAL_SESSION_W-1:0] ram_addr;
@@ -609,8 +612,11 @@ module hsm_ingress
     end
   end
 
+  // The target loads with every kill in the push stage, refused or not,
+  // to keep the throttle's verdict off its enable. It is read only under
+  // last_kill_mark, which a refused kill clears.
   always_ff @(posedge clk) begin
-    if (kill_set) begin
+    if (push_valid && push_kill) begin
       last_kill_target <= push_target;
     end
   end
@@ -678,14 +684,16 @@ module hsm_ingress
   assign table_addr = session_table.addr;
   assign table_wflags = session_flags_t'(session_table.wdata[SESSION_ENTRY_W+:FLAGS_W]);
 
-  // Traffic has the RAMs first. A request takes the first cycle without a
-  // message read or an injected kill in the decode stage, and after
-  // CSR_WAIT_LIMIT cycles TREADY drops for one cycle to make such a cycle.
-  // A read follows the token state down to the push stage before its
-  // acknowledge.
-  assign csr_busy = csr_ack || csr_read_ack;
-  assign csr_grant = rst_n && table_req && !csr_busy && !entry_read
-      && !(decode_valid && decode_inject);
+  // Traffic has the RAMs first. A request takes the first cycle in which
+  // the decode stage holds nothing but a heartbeat, and after CSR_WAIT_LIMIT
+  // cycles TREADY drops for one cycle to make such a cycle. A read follows
+  // the token state down to the push stage, where its data is registered,
+  // and is acknowledged one cycle later.
+  //
+  // The grant looks at the message type rather than entry_read, and sees
+  // the busy cycles of an access as one flop, to keep the session flag
+  // lookup off TREADY and the flag write enables.
+  assign csr_grant = rst_n && table_req && !csr_busy && !(decode_valid && !is_heartbeat);
   assign csr_write = csr_grant && table_write;
   assign csr_waiting = table_req && !csr_busy && !csr_grant;
   assign csr_urgent = csr_wait == CSR_WAIT_W'(CSR_WAIT_LIMIT);
@@ -695,6 +703,14 @@ module hsm_ingress
       csr_wait <= '0;
     end else if (csr_waiting || (csr_wait != '0)) begin
       csr_wait <= !csr_waiting ? '0 : csr_urgent ? csr_wait : csr_wait + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr_busy <= 1'b0;
+    end else if (csr_busy || csr_grant) begin
+      csr_busy <= csr_grant || csr_read_check || csr_read_take;
     end
   end
 
@@ -710,9 +726,17 @@ module hsm_ingress
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      csr_read_take <= 1'b0;
+    end else if (csr_read_take || csr_read_check) begin
+      csr_read_take <= csr_read_check;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       csr_read_ack <= 1'b0;
-    end else if (csr_read_ack || csr_read_check) begin
-      csr_read_ack <= csr_read_check;
+    end else if (csr_read_ack || csr_read_take) begin
+      csr_read_ack <= csr_read_take;
     end
   end
 
@@ -734,7 +758,17 @@ module hsm_ingress
     read_flags.killed = read_flags.killed || (last_kill_mark && (last_kill_target == table_addr));
   end
 
-  assign session_table.rdata = {read_flags, window_read_tat, csr_config};
+  // Read data registered at the source. The token state leaves the
+  // throttle's pick too late in the cycle to also cross to the register
+  // block.
+  always_ff @(posedge clk) begin
+    if (csr_read_take) begin
+      read_flags_q <= read_flags;
+      read_tat_q   <= window_read_tat;
+    end
+  end
+
+  assign session_table.rdata = {read_flags_q, read_tat_q, csr_config};
 
   // Flags. A table write and a kill mark of one session in one cycle leave
   // the table's value, because the kill was accepted first. The flags are

@@ -6,7 +6,7 @@ bind hsm_ingress hsm_ingress_chk #(
     .PORT        (PORT),
     .FIFO_COUNT_W(FIFO_COUNT_W),
     .ACCEPT_LIMIT(ACCEPT_LIMIT),
-    .CSR_ACK_MAX (CSR_WAIT_LIMIT + 3)
+    .CSR_ACK_MAX (CSR_WAIT_LIMIT + 4)
 ) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -8,7 +8,7 @@ module hsm_ingress_chk
     parameter int PORT         = 0,
     parameter int FIFO_COUNT_W = 9,
     parameter int ACCEPT_LIMIT = 253,
-    parameter int CSR_ACK_MAX  = 6
+    parameter int CSR_ACK_MAX  = 7
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -226,8 +226,15 @@ module hsm_ingress_chk
   else $error("table ack without a held request");
 
   a_read_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) table_ack && !table_write |-> read_done)
+  assert property (@(posedge clk) disable iff (!rst_n) table_ack && !table_write |-> $past(
+      read_done
+  ))
   else $error("table read acknowledged away from its token state");
+
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_grant && !table_write |=> !table_ack ##1 !table_ack ##1 table_ack)
+  else $error("table read not acknowledged at grant + 3");
 
   a_ack_bound :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -407,7 +407,7 @@ module tb_csr
   int                       max_delay;
   int                       table_accesses;
 
-  initial max_delay = 6;
+  initial max_delay = 7;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_session
     int delay;
@@ -808,7 +808,7 @@ module tb_csr
     logic [31:0] data;
 
     model_reset();
-    max_delay = 6;
+    max_delay = 7;
     for (int round = 0; round < 300; round++) begin
       int port;
       int local_index;
@@ -1088,7 +1088,7 @@ module tb_csr
     in_access = 0;
     // Reset in the middle of a table access, with events counting
     model_reset();
-    max_delay = 6;
+    max_delay = 7;
     for (int round = 0; round < 20; round++) begin
       event_percent = 90;
       write_reg('h00C, $urandom);

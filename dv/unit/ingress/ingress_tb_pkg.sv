@@ -13,9 +13,10 @@ package ingress_tb_pkg;
   // Latency and limits of the ingress unit
   localparam int LATENCY = 6;
   localparam int HEARTBEAT_LATENCY = 4;
-  localparam int CSR_ACK_MAX = 6;
+  localparam int CSR_WRITE_ACK_MAX = 5;
+  localparam int CSR_READ_ACK_MAX = 7;
   localparam int KILL_ACK_MAX = 3;
-  localparam int READ_LAG = 2;
+  localparam int READ_LAG = 3;
 
   // ==========================================================================
   // Reference model
@@ -717,7 +718,7 @@ package ingress_tb_pkg;
         if (!table_busy) fail("table ack without a request");
         else begin
           table_acks++;
-          if (cycle - table_start > CSR_ACK_MAX) begin
+          if (cycle - table_start > (table_op.write ? CSR_WRITE_ACK_MAX : CSR_READ_ACK_MAX)) begin
             fail($sformatf("table ack %0d cycles after the request", cycle - table_start));
           end
           if (table_op.write) begin
