@@ -497,7 +497,8 @@ reason.
                   (OUT_OF_BAND)
    Mass cancel    none. Sent to every enabled lane.
    Control        set phase or reference of one instrument: instrument configured
-                  (UNKNOWN_INSTRUMENT). Kill and all-instrument changes: none.
+                  (UNKNOWN_INSTRUMENT), its lane present and enabled
+                  (LANE_DISABLED). Kill and all-instrument changes: none.
    ============== ================================================================
 
 Control messages
@@ -508,8 +509,10 @@ control report and publishes a phase update. Each enabled lane sees the
 change as a barrier in sequence order. When an instrument enters OPEN from
 another phase, its lane runs the uncross of that instrument first (see
 the Auction section). An all-instruments change applies to every
-configured instrument, in ascending instrument order, and publishes one
-phase update per instrument whose phase changes. A set-reference message
+configured instrument whose lane is present and enabled, in ascending
+instrument order, and publishes one phase update per instrument whose
+phase changes. An instrument on a disabled lane keeps its phase, because
+its lane could not run the uncross that a change to OPEN needs. A set-reference message
 acknowledges and publishes a reference update. A kill acknowledges with a
 control report and then cancels every resting order of the target session
 with reason KILL.
@@ -796,7 +799,7 @@ reading LO latches HI. The following table gives the map.
                                                  [2] market-data channel
    0x020   SEQ_BASE_LO         RW     0          Sequence number of the next release
    0x024   SEQ_BASE_HI         RW     0          Written while stopped: loads SEQ_BASE
-   0x028   NEXT_SEQ_LO         RO     0
+   0x028   NEXT_SEQ_LO         RO     0          Sequence number the next release takes
    0x02C   NEXT_SEQ_HI         RO     0
    0x030   JRN_BASE_LO         RW     0          Ring base, bits [11:0] read as 0
    0x034   JRN_BASE_HI         RW     0          [15:0] address bits 47:32

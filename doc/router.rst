@@ -14,15 +14,17 @@ order before the next message is issued.
 
 The instrument table holds 1,024 entries. Lane, lane-local index, band base
 and reference price sit in one single-port RAM of 1,024 words of 74 bits.
-The configured flag and the phase of every instrument sit in flops, which
-load by rows of 32 entries with one enable a row, so that a row rests
-behind one clock gate. Both are reset, the flags to zero and the phases to CLOSED, so the table must be
-loaded again after reset. The RAM is not cleared. A window read of an entry
-that has not been written since reset therefore returns configured 0 and
-phase CLOSED with undefined RAM fields. No output of the engine depends on
-those fields, because every message that uses them is rejected with
-UNKNOWN_INSTRUMENT by an unconfigured entry, and the walk reads the RAM only
-for configured entries.
+The configured flag, the lane and the phase of every instrument sit in
+flops, which load by rows of 32 entries with one enable a row, so that a
+row rests behind one clock gate. The lane is held both there and in the
+RAM, because the all-instruments walk needs the lane enable of every entry
+at once. The flops are reset, the flags to zero, the lanes to 0 and the
+phases to CLOSED, so the table must be loaded again after reset. The RAM
+is not cleared. A window read of an entry that has not been written since
+reset therefore returns configured 0 and phase CLOSED with undefined RAM
+fields. No output of the engine depends on those fields, because every
+message that uses them is rejected with UNKNOWN_INSTRUMENT by an
+unconfigured entry, and the walk reads the RAM only for configured entries.
 Keeping the phase in flops lets a phase change, and the end of an
 all-instruments walk, update the table without a RAM write.
 
@@ -114,12 +116,13 @@ its LANE_ENABLE bit is set.
                         band (OUT_OF_BAND)
    Mass cancel          none                                         MASS_ACK, then MASS_CANCEL to every
                                                                      usable lane
-   Set phase, one       configured (UNKNOWN_INSTRUMENT)              CONTROL_ACK and PHASE, then END to
-                                                                     every usable lane, or UNCROSS to
+   Set phase, one       configured (UNKNOWN_INSTRUMENT); table lane  CONTROL_ACK and PHASE, then END to
+                        usable (LANE_DISABLED)                       every usable lane, or UNCROSS to
                                                                      the owning lane when the phase
                                                                      enters OPEN from another phase
-   Set phase, all       none                                         Walk, see section 6
-   Set reference        configured (UNKNOWN_INSTRUMENT)              CONTROL_ACK and REFERENCE, no lane
+   Set phase, all       none                                         Walk, see section 7
+   Set reference        configured (UNKNOWN_INSTRUMENT); table lane  CONTROL_ACK and REFERENCE, no lane
+                        usable (LANE_DISABLED)
    Kill                 none                                         CONTROL_ACK, then MASS_CANCEL with
                                                                      kill set and session scope to
                                                                      every usable lane
@@ -219,33 +222,41 @@ releases in about 1% of the cycles once the merger was fast enough.
 ======================
 
 A set-phase message with the scope bit set walks the table and stalls the
-router meanwhile. The walk runs in three parts.
+router meanwhile. It changes only the instruments that are configured and
+whose lane is usable. An instrument on a lane that is disabled or absent
+keeps its phase and gets no PHASE event, because that lane could not run
+the uncross that an entry into OPEN needs. The walk runs in three parts.
 
 1. Direct pass. Indices 0 to 1,023 are scanned in the flops, one per
    cycle. The CONTROL_ACK event comes first, followed by one PHASE event per
-   configured instrument whose phase changes, in ascending order. One event
-   is held back until the next is found, so the last one carries ``last``.
+   configured instrument on a usable lane whose phase changes, in ascending
+   order. One event is held back until the next is found, so the last one
+   carries ``last``.
 2. Lane passes, one per usable lane in ascending order. When the new phase
    is OPEN, indices are scanned again from 0 up to the last instrument that
-   changed phase in the direct pass, and every configured instrument that
-   is not yet OPEN is read from the RAM. Those on the lane of the pass give
-   an UNCROSS command. Each pass ends with END. When the new phase is not
-   OPEN, or no instrument changed phase, a pass is only the END command.
-3. Commit. The new phase is written to every configured instrument in one
-   cycle.
+   changed phase in the direct pass, and every configured instrument on a
+   usable lane that is not yet OPEN is read from the RAM. Those on the lane
+   of the pass give an UNCROSS command. Each pass ends with END. When the
+   new phase is not OPEN, or no instrument changed phase, a pass is only
+   the END command.
+3. Commit. The new phase is written to every configured instrument on a
+   usable lane in one cycle.
 
-The walk reads the configured flag and phase of its index from registers.
-In every cycle the entries at the index and at the index plus one are
-registered, and the move of the index in that cycle selects one of them, or
-entry 0 after a restart, so the 1,024-way selections end in flops and not
-in the RAM enable. A window write makes these registers stale for one
-cycle, in which the walk waits.
+The usable flag of an entry is its configured flag ANDed with the bit of
+its lane flop in the router's register of LANE_ENABLE, which is clear for
+lanes at or above NUM_LANES. The walk reads the usable flag and phase of
+its index from registers. The walk keeps the index and the index plus one
+in registers of their own. In every cycle the entries at both are
+registered, and the move of the index in that cycle selects one of them,
+or entry 0 after a restart, so the 1,024-way selections start and end in
+flops and stay out of the RAM enable. A window write makes these registers
+stale for one cycle, in which the walk waits.
 
 The lane passes of an OPEN walk read the same instruments as the direct
-pass changed, because the table is written only while the engine is
-stopped. A pass therefore ends at the last of them, which keeps a walk
-that opens a few low-numbered instruments short. Without the bound, a
-lane that owns nothing to open would scan all 1,024 indices with no
+pass changed, because the table and LANE_ENABLE are written only while the
+engine is stopped. A pass therefore ends at the last of them, which keeps
+a walk that opens a few low-numbered instruments short. Without the bound,
+a lane that owns nothing to open would scan all 1,024 indices with no
 output.
 
 A walk takes about 1,025 cycles for the direct pass and two cycles for
@@ -305,12 +316,17 @@ gives the tests.
    router_walk_gaps      Walks to OPEN on four lanes where enabled lanes own no instrument
                          to open ahead of lanes that do, and the walk duration (section 7)
    router_mass_disabled  Mass cancels and kills with lane 2 disabled
+   router_phase_disabled Set-phase and set-reference messages for instruments on a disabled
+                         lane, on an absent lane and unconfigured, then walks to OPEN with
+                         lane 1 disabled and again once it is enabled. Phases and reference
+                         prices are read back through the window and compared with values
+                         the test derives itself
    router_reset          Reset in mid-traffic twice, and a message in the first cycle after
                          reset
    router_rate           Release-to-output latency and the sustained rate of adds, cancels
                          and replaces
-   router_one_lane       The random, walk and reset tests with NUM_LANES 1 and
-                         LANE_INSTRUMENTS 64
+   router_one_lane       The random, walk, reset and phase_disabled tests with NUM_LANES 1
+                         and LANE_INSTRUMENTS 64
    ===================== ====================================================================
 
 All tests pass on seeds 1 to 4. The rate test measures 5 cycles of latency
@@ -321,11 +337,42 @@ and 1,999 messages in 3,994 cycles.
 
 The router meets 600 MHz at the slow corner before layout in ``make
 synth``, which builds it alone at full size with 30 percent of the period
-for each port (README, Synthesis). Four choices keep its paths inside one
-cycle. The band check has no carry chain (section 4). The configured flag
-and phase of a message are read in the band stage from the registered
-instrument. The walk and the table window read them from registers
-(sections 7 and 8). LANE_ENABLE passes through a register of the router.
-The longest paths left run from the walk index through the 1,024-way
-selection into the lookahead registers and from the read stage into the
-band-stage flag and phase.
+for each port (README, Synthesis). Five choices keep its paths inside one
+cycle.
+
+* The band check has no carry chain (section 4).
+* The configured flag and phase of a message are read in the band stage
+  from the registered instrument. Their band-stage registers load whenever
+  the band stage is free, not on the read-stage advance, whose fan-out of
+  some 250 flops would otherwise reach into the 1,024-way selection.
+* The lane enables of the table lane and of the order ID lane are looked
+  up in the band stage and registered, so LANE_ENABLE stays off the checks
+  and the lane queue writes. LANE_ENABLE itself passes through a register
+  of the router.
+* The walk and the table window read their flags and phase from
+  registers, and the walk holds the index plus one in a register (sections
+  7 and 8).
+* The usable flag of an entry is formed from flops alone.
+
+The following table gives the router alone at full size, built with the
+command of ``make synth``. Slack is before repair, and the estimate is the
+synthesis estimate of the layout.
+
+.. table:: Router synthesis at full size
+
+   ======= ====== ========== ============= ===========================================
+   Cells   Flops  Slack (ps) Estimate (ps) Latest path in the estimate
+   ======= ====== ========== ============= ===========================================
+   71,064  14,877 +162       +36           Table lane of the issue stage to the lane
+                                           command queues
+   ======= ====== ========== ============= ===========================================
+
+The lane flops add 2,048 flops to the table. In the whole engine at the
+one-lane size, as the synthesis step of ``make pnr`` builds it, the worst
+router endpoint had 162 ps of slack before repair and no router path
+failed. Built alone at the one-lane size with the port budgets of ``make
+synth``, the router meets the estimate by 28 ps but misses by 92 ps before
+repair on paths from the ``instr_table.req`` and ``order.ready`` ports into
+the phase flops, which start at 500 ps under those budgets. In the whole
+engine these ports are driven by flops of the register block and the
+merger.

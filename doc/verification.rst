@@ -208,6 +208,16 @@ the list and is tracked as a known issue.
    top_auction_random_l4        As above on four lanes             as above                          pass
    top_auction_replay           Use case 3 on a stream with phase  report, update, journal identity  pass
                                 changes
+   top_phase_lane_single        Set-phase, set-reference, add,     LANE_DISABLED, phase and          pass
+                                replace and cancel for a disabled  reference kept
+                                lane, then the lane enabled again
+   top_phase_lane_open_all      All-instruments open with a lane   phase kept on the disabled lane,  pass
+                                off that holds crossed call books  uncross once enabled
+   top_phase_lane_random_s1..s2 Random phase changes, LANE_ENABLE  segments with lanes off           pass
+                                drawn between segments
+   top_phase_lane_absent        Set-phase, set-reference and adds  LANE_DISABLED, no phase update    pass
+                                for an instrument on a lane that
+                                the build does not have
    top_kill_session             Use case 5, kill                   KILL cancels                      pass
    top_kill_queued              In-band and APB kills while the    SESSION_KILLED, KILL cancels      pass
                                 target's orders wait in the port
@@ -425,9 +435,11 @@ command. The per-command worst case and the mean by number of fills are
 printed beside.
 
 ``top_sram_accesses`` counts the accesses of every RAM wrapper whose path
-contains ``u_lane.``, sorted into records, levels, free-slot queue,
-instrument table copy and any other lane RAM, and prints the RAMs outside
-the lane beside them. Each stream of 240 to 400 commands runs backlogged
+contains ``u_lane.`` and that maps to macros in the build it runs, sorted
+into records, levels, free-slot queue and any other lane RAM. It lists
+every lane RAM as macro or flops with its access count, tallies the flop
+arrays (the instrument table copy among them) apart without counting them,
+and prints the RAMs outside the lane beside them. Each stream of 240 to 400 commands runs backlogged
 and is divided by its command count. Then 48 adds and 60 cancels run one at
 a time, each alone in the engine, for the worst single command. Adds go to
 occupied and to empty levels, and cancels take tails, orders in the middle

@@ -52,6 +52,12 @@ class hsm_tb_book_model;
   bit check_invariants = 1;
   int errors;
 
+  // LANE_ENABLE changes by the first sequence number they apply to. The
+  // configuration's enables hold while none is noted.
+  logic [63:0] enable_from[$];
+  bit [MAX_LANES-1:0] enable_mask[$];
+  bit [MAX_LANES-1:0] lane_mask;
+
   // Coverage hooks
   int last_fills;
   int last_levels_swept;
@@ -650,8 +656,18 @@ class hsm_tb_book_model;
   // --------------------------------------------------------------------------
   // Router and merger order
   // --------------------------------------------------------------------------
+  function void note_lane_enable(logic [63:0] first_seq, bit [MAX_LANES-1:0] mask);
+    enable_from.push_back(first_seq);
+    enable_mask.push_back(mask);
+  endfunction
+
+  function void select_lane_mask(logic [63:0] seq);
+    for (int l = 0; l < MAX_LANES; l++) lane_mask[l] = config_.lane_enabled[l];
+    foreach (enable_from[i]) if (enable_from[i] <= seq) lane_mask = enable_mask[i];
+  endfunction
+
   function bit lane_ok(int lane);
-    return lane < config_.num_lanes && config_.lane_enabled[lane];
+    return lane < config_.num_lanes && lane_mask[lane];
   endfunction
 
   function void set_phase(int instrument, int new_phase, ref int opened[$]);
@@ -663,6 +679,7 @@ class hsm_tb_book_model;
     int instrument = int'(msg.instrument);
     this.seq  = seq;
     this.late = late;
+    select_lane_mask(seq);
     touched.delete();
     touched_instruments.delete();
     last_fills = 0;
@@ -753,6 +770,10 @@ class hsm_tb_book_model;
           reject(msg, R_UNKNOWN_INSTRUMENT);
           return;
         end
+        if (msg.action != ACTION_KILL && !msg.scope && !lane_ok(config_.instr_lane[instrument])) begin
+          reject(msg, R_LANE_DISABLED);
+          return;
+        end
         emit_report(report);
         case (int'(msg.action))
           ACTION_PHASE: begin
@@ -760,8 +781,9 @@ class hsm_tb_book_model;
               emit_md(MD_PHASE, instrument, 0, 0, 0, msg.phase);
               set_phase(instrument, msg.phase, opened);
             end else begin
+              // An instrument on a disabled lane keeps its phase
               for (int i = 0; i < INSTRUMENTS; i++)
-                if (config_.instr_configured[i] && phase[i] != int'(msg.phase)) begin
+                if (config_.instr_configured[i] && lane_ok(config_.instr_lane[i]) && phase[i] != int'(msg.phase)) begin
                   emit_md(MD_PHASE, i, 0, 0, 0, msg.phase);
                   set_phase(i, msg.phase, opened);
                 end

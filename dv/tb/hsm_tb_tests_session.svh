@@ -931,6 +931,460 @@ class hsm_tb_tests_session extends hsm_tb_tests_auction;
     check_counters(name);
   endtask
 
+  // ==========================================================================
+  // Phase changes with disabled lanes
+  // ==========================================================================
+  // First sequence number of each segment between LANE_ENABLE changes
+  logic [63:0] segment_seq[$];
+
+  function void start_lanes();
+    bit [MAX_LANES-1:0] mask;
+    for (int l = 0; l < MAX_LANES; l++) mask[l] = env.config_.lane_enabled[l];
+    env.book.enable_from.delete();
+    env.book.enable_mask.delete();
+    env.book.note_lane_enable(64'(env.config_.seq_base), mask);
+    segment_seq.delete();
+    segment_seq.push_back(64'(env.config_.seq_base));
+  endfunction
+
+  // Stop once every message is out, load LANE_ENABLE and run again. The
+  // next sequence number is counted from the stimulus, and the model takes
+  // the new enables from it on.
+  task change_lanes(bit [MAX_LANES-1:0] mask);
+    logic [63:0] next_seq;
+    logic [63:0] counted = 64'(env.config_.seq_base) + 64'(traffic.shadow_sequencer.queued.size());
+    traffic.heartbeats_all();
+    wait_sent();
+    env.drain();
+    env.apb.write(REG_CTRL, 0);
+    wait_idle();
+    env.apb.read64(REG_NEXT_SEQ_LO, next_seq);
+    expect_true(next_seq == counted, $sformatf("NEXT_SEQ %0d when stopped, %0d messages sent", next_seq, counted));
+    env.apb.write(REG_LANE_ENABLE, 32'(mask));
+    for (int l = 0; l < MAX_LANES; l++) env.config_.lane_enabled[l] = mask[l];
+    env.book.note_lane_enable(counted, mask);
+    segment_seq.push_back(counted);
+    env.apb.write(REG_CTRL, 1);
+    if (traffic.clock_ns < now_ns() + 300) traffic.clock_ns = now_ns() + 300;
+  endtask
+
+  function logic [47:0] sent(msg_t msg, int port);
+    traffic.send(msg, port);
+    return msg.client_id;
+  endfunction
+
+  // The report at the port that answers a message, found by its client ID
+  function bit answer_of(logic [47:0] client_id, output report_t found);
+    foreach (env.report_monitor.beats[i]) begin
+      report_t report = env.report_monitor.beats[i];
+      if (report.kind != RPT_FILL && report.tail == client_id) begin
+        found = report;
+        return 1;
+      end
+    end
+    found = '0;
+    return 0;
+  endfunction
+
+  function void expect_answer(logic [47:0] client_id, int kind, int reason, string what);
+    report_t report;
+    bit seen = answer_of(client_id, report);
+    expect_true(seen && report.kind == kind && report.reason == reason,
+                $sformatf("%s: report type %0d reason %0d (expected %0d, %0d)", what, seen ? report.kind : 0,
+                          report.reason, kind, reason));
+  endfunction
+
+  // Sequence number of a message, from the report that answers it
+  function logic [63:0] seq_of(logic [47:0] client_id);
+    report_t report;
+    if (!answer_of(client_id, report)) return '1;
+    return report.global_seq;
+  endfunction
+
+  // An add acknowledged with no fill in its own message
+  function void expect_rested(logic [47:0] client_id, string what);
+    report_t report;
+    int fills = 0;
+    bit seen = answer_of(client_id, report);
+    foreach (env.report_monitor.beats[i]) begin
+      report_t other = env.report_monitor.beats[i];
+      if (other.kind == RPT_FILL && other.global_seq == report.global_seq) fills++;
+    end
+    expect_true(seen && report.kind == RPT_ACK && fills == 0,
+                $sformatf("%s: acknowledged %0b with %0d fills", what, seen && report.kind == RPT_ACK, fills));
+  endfunction
+
+  // Updates seen at the market-data port, by kind, instrument (-1 for any)
+  // and a sequence range. Auctions count with volume, without, or both (-1).
+  function int updates_seen(int kind, int instrument, logic [63:0] first_seq = 0, logic [63:0] last_seq = '1,
+                            int with_volume = -1);
+    int count = 0;
+    foreach (env.md_monitor.beats[i]) begin
+      md_t update = env.md_monitor.beats[i];
+      if (update.kind != kind || update.global_seq < first_seq || update.global_seq > last_seq) continue;
+      if (instrument >= 0 && int'(update.instrument) != instrument) continue;
+      if (with_volume >= 0 && (update.quantity != 0) != with_volume) continue;
+      count++;
+    end
+    return count;
+  endfunction
+
+  // Cancel reports of one message, on one instrument or any (-1)
+  function int cancels_of(logic [63:0] at_seq, int instrument);
+    int count = 0;
+    foreach (env.report_monitor.beats[i]) begin
+      report_t report = env.report_monitor.beats[i];
+      if (report.kind == RPT_CANCELLED && report.global_seq == at_seq &&
+          (instrument < 0 || int'(report.instrument) == instrument))
+        count++;
+    end
+    return count;
+  endfunction
+
+  function bit auction_seen(int instrument, logic [63:0] at_seq, output md_t found);
+    foreach (env.md_monitor.beats[i]) begin
+      md_t update = env.md_monitor.beats[i];
+      if (update.kind == MD_AUCTION && int'(update.instrument) == instrument && update.global_seq == at_seq) begin
+        found = update;
+        return 1;
+      end
+    end
+    found = '0;
+    return 0;
+  endfunction
+
+  function void expect_auction(int instrument, logic [63:0] at_seq, int level, int volume, int imbalance, bit side);
+    md_t update;
+    bit seen = auction_seen(instrument, at_seq, update);
+    int price = env.config_.instr_base[instrument] + level;
+    expect_true(seen && $signed(update.price) == price && update.quantity == volume && update.imbalance == imbalance &&
+                update.side == side,
+                $sformatf("instrument %0d uncross at seq %0d: seen %0b, price %0d volume %0d imbalance %0d side %0b %s",
+                          instrument, at_seq, seen, $signed(update.price), update.quantity, update.imbalance,
+                          update.side, $sformatf("(expected %0d %0d %0d %0b)", price, volume, imbalance, side)));
+  endfunction
+
+  // Books rebuilt from the level updates at the market-data port, apart
+  // from the model. After the updates of each message no instrument in OPEN
+  // may show a bid at or above its best offer.
+  function bit book_crossed(ref longint shown[int], input int instrument);
+    int best_bid = -1;
+    int best_offer = LEVELS;
+    for (int level = 0; level < LEVELS; level++) begin
+      int bid_key = (instrument * 2) * LEVELS + level;
+      int offer_key = (instrument * 2 + 1) * LEVELS + level;
+      if (shown.exists(bid_key) && shown[bid_key] != 0) best_bid = level;
+      if (best_offer == LEVELS && shown.exists(offer_key) && shown[offer_key] != 0) best_offer = level;
+    end
+    return best_bid >= 0 && best_offer < LEVELS && best_bid >= best_offer;
+  endfunction
+
+  function int crossed_seen();
+    int phase_now[int];
+    longint shown[int];
+    bit touched[int];
+    int crossed = 0;
+    int count = env.md_monitor.beats.size();
+    for (int i = 0; i < count; i++) begin
+      md_t update = env.md_monitor.beats[i];
+      md_t next;
+      int instrument = int'(update.instrument);
+      if (!phase_now.exists(instrument)) phase_now[instrument] = env.config_.instr_phase[instrument];
+      if (update.kind == MD_PHASE) phase_now[instrument] = int'(update.phase);
+      if (update.kind == MD_LEVEL)
+        shown[(instrument * 2 + int'(update.side)) * LEVELS + int'($signed(update.price)) -
+              env.config_.instr_base[instrument]] = longint'(update.quantity);
+      touched[instrument] = 1;
+      if (i + 1 < count) begin
+        next = env.md_monitor.beats[i+1];
+        if (next.global_seq == update.global_seq) continue;
+      end
+      foreach (touched[t])
+        if (phase_now[t] == PHASE_OPEN && book_crossed(shown, t)) begin
+          if (crossed++ < 10) $error("market data: instrument %0d crossed in OPEN after seq %0d", t, update.global_seq);
+        end
+      touched.delete();
+    end
+    return crossed;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Set-phase and set-reference of an instrument on a disabled lane
+  // --------------------------------------------------------------------------
+  task phase_lane_single();
+    int target = 2;
+    int neighbour = 6;
+    int other = 1;
+    int unconfigured = 100;
+    logic [25:0] resting_id;
+    logic [47:0] rejected[$];
+    int reasons[$];
+    logic [47:0] open_other, crossing_add, ioc, open_target, open_neighbour;
+    logic [47:0] mass_off, mass_on, cancel_on;
+    logic [63:0] disabled_from, enabled_from;
+
+    env.standard_tables(8, 16, PHASE_PREOPEN);
+    env.config_.add_instrument(unconfigured, 2, 40, 50000, 50128, PHASE_PREOPEN);
+    env.config_.instr_configured[unconfigured] = 0;
+    begin_test(60, 8, 16, 0);
+    expect_true(env.config_.num_lanes == 4, "test built with four lanes");
+
+    // An unconfigured entry that names lane 2, loaded while stopped
+    env.apb.write(REG_CTRL, 0);
+    wait_idle();
+    env.write_instrument(unconfigured);
+    env.apb.write(REG_CTRL, 1);
+    start_lanes();
+    traffic.gap_max_ns = 10;
+
+    // Crossed call books, volume ties from 40 to 60 on the target
+    bid(target, 60, 10);
+    offer(target, 40, 10);
+    bid(target, 30, 5);
+    resting_id = traffic.last_order_id();
+    bid(neighbour, 100, 8);
+    offer(neighbour, 100, 8);
+    bid(other, 120, 10);
+    offer(other, 110, 5);
+    bid(target, 10, 1, 0, THIRD);
+    bid(3, 10, 1, 0, THIRD);
+
+    // Lane 2 off
+    change_lanes(4'b1011);
+    disabled_from = segment_seq[$];
+    rejected.push_back(sent(traffic.control(0, ACTION_PHASE, target, 0, PHASE_OPEN), 0));
+    reasons.push_back(R_LANE_DISABLED);
+    rejected.push_back(sent(traffic.control(0, ACTION_REFERENCE, target, 0, 0, traffic.base(target) + 44), 0));
+    reasons.push_back(R_LANE_DISABLED);
+    rejected.push_back(sent(traffic.control(0, ACTION_PHASE, neighbour, 0, PHASE_HALTED), 0));
+    reasons.push_back(R_LANE_DISABLED);
+    rejected.push_back(sent(traffic.control(0, ACTION_PHASE, unconfigured, 0, PHASE_OPEN), 0));
+    reasons.push_back(R_UNKNOWN_INSTRUMENT);
+    rejected.push_back(sent(traffic.control(0, ACTION_REFERENCE, unconfigured, 0, 0, 50100), 0));
+    reasons.push_back(R_UNKNOWN_INSTRUMENT);
+    rejected.push_back(sent(traffic.add(BUYER, target, 0, traffic.base(target) + 70, 5), 0));
+    reasons.push_back(R_LANE_DISABLED);
+    rejected.push_back(sent(traffic.replace(BUYER, resting_id, target, traffic.base(target) + 35, 3), 0));
+    reasons.push_back(R_LANE_DISABLED);
+    rejected.push_back(sent(traffic.cancel(BUYER, resting_id, target), 0));
+    reasons.push_back(R_UNKNOWN_ORDER);
+    open_other = sent(traffic.control(0, ACTION_PHASE, other, 0, PHASE_OPEN), 0);
+    set_reference(5, traffic.base(5) + 120);
+    rejected.push_back(sent(traffic.control(0, ACTION_PHASE, target, 0, PHASE_HALTED), 0));
+    reasons.push_back(R_LANE_DISABLED);
+    rejected.push_back(sent(traffic.add(SELLER, target, 1, traffic.base(target) + 20, 5), 1));
+    reasons.push_back(R_LANE_DISABLED);
+    rejected.push_back(sent(traffic.add(SELLER, target, 1, traffic.base(target) + 20, 5, TIF_IOC), 1));
+    reasons.push_back(R_LANE_DISABLED);
+    mass_off = sent(traffic.mass_cancel(THIRD, 0, THIRD), 2);
+
+    // Lane 2 on again: the target is still in PREOPEN with its book crossed
+    change_lanes(4'b1111);
+    enabled_from = segment_seq[$];
+    ioc = sent(traffic.add(THIRD, target, 1, traffic.base(target) + 20, 5, TIF_IOC), 2);
+    crossing_add = sent(traffic.add(THIRD, target, 1, traffic.base(target) + 30, 6), 2);
+    open_target = sent(traffic.control(0, ACTION_PHASE, target, 0, PHASE_OPEN), 0);
+    open_neighbour = sent(traffic.control(0, ACTION_PHASE, neighbour, 0, PHASE_OPEN), 0);
+    bid(target, 45, 3);
+    offer(target, 40, 1);
+    cancel_on = sent(traffic.cancel(BUYER, resting_id, target), 0);
+    mass_on = sent(traffic.mass_cancel(THIRD, 0, THIRD), 2);
+    wait_sent();
+    finish_check("phase_lane_single");
+
+    foreach (rejected[i]) expect_answer(rejected[i], RPT_REJECT, reasons[i], $sformatf("message %0d on lane 2", i));
+    expect_answer(open_other, RPT_CONTROL_ACK, 0, "open of an instrument on an enabled lane");
+    expect_answer(ioc, RPT_REJECT, R_PHASE, "IOC after the lane is enabled again");
+    expect_rested(crossing_add, "crossing add after the lane is enabled again");
+    expect_answer(open_target, RPT_CONTROL_ACK, 0, "open after the lane is enabled again");
+    expect_answer(open_neighbour, RPT_CONTROL_ACK, 0, "open of the neighbour");
+    expect_answer(cancel_on, RPT_CANCELLED, C_REQUESTED, "cancel of the order kept on lane 2");
+    expect_answer(mass_off, RPT_MASS_ACK, 0, "mass cancel with lane 2 off");
+    expect_answer(mass_on, RPT_MASS_ACK, 0, "mass cancel with lane 2 on");
+    expect_true(cancels_of(seq_of(mass_off), 3) == 1 && cancels_of(seq_of(mass_off), -1) == 1,
+                "mass cancel with lane 2 off leaves its order");
+    expect_true(cancels_of(seq_of(mass_on), target) == 1 && cancels_of(seq_of(mass_on), -1) == 1,
+                "mass cancel with lane 2 on takes it");
+    expect_true(updates_seen(MD_PHASE, target, disabled_from, enabled_from - 1) == 0 &&
+                updates_seen(MD_REFERENCE, target) == 0 && updates_seen(MD_PHASE, neighbour, 0, enabled_from - 1) == 0,
+                "no phase or reference update on the disabled lane");
+    expect_true(updates_seen(MD_PHASE, target) == 1 && updates_seen(MD_PHASE, neighbour) == 1,
+                "one phase update each once enabled");
+    expect_true(updates_seen(MD_AUCTION, -1, disabled_from, enabled_from - 1, 1) == 1, "only the other lane uncrossed");
+
+    // Bids 10 at 60, 5 at 30 and 1 at 10, offers 10 at 40 and 6 at 30.
+    // Volume 10 on 40 to 60 with imbalance 6, so the untouched reference
+    // (level 128) picks 60, and the rejected one (level 44) would pick 44.
+    expect_auction(target, seq_of(open_target), 60, 10, 6, 1);
+    expect_auction(neighbour, seq_of(open_neighbour), 100, 8, 0, 0);
+    expect_auction(other, seq_of(open_other), 120, 5, 5, 0);
+    expect_true(crossed_seen() == 0, "no book crossed in OPEN at the market-data port");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // All-instruments open with a lane that holds a crossed call book disabled
+  // --------------------------------------------------------------------------
+  task phase_lane_open_all();
+    int off = 1;
+    logic [47:0] open_all, reopen_all, ioc, crossing_add, late_add;
+    logic [63:0] disabled_from, enabled_from;
+
+    env.standard_tables(8, 16, PHASE_PREOPEN);
+    begin_test(60, 8, 16, 0);
+    expect_true(env.config_.num_lanes == 4, "test built with four lanes");
+    start_lanes();
+    traffic.gap_max_ns = 10;
+
+    // Crossed call books on instruments 0 to 7, every lane
+    for (int i = 0; i < 8; i++)
+      if (i != off) begin
+        bid(i, 130, 10 + i);
+        offer(i, 125, 8);
+        offer(i, 128, 3, 0, THIRD);
+      end
+    bid(off, 130, 20);
+    offer(off, 120, 12);
+    bid(off, 118, 5, 0, THIRD);
+
+    // Lane 1 off, every other lane opens
+    change_lanes(4'b1101);
+    disabled_from = segment_seq[$];
+    open_all = sent(traffic.control(0, ACTION_PHASE, 0, 1, PHASE_OPEN), 0);
+    for (int i = 0; i < 8; i++) offer(i, 100, 2);
+    bid(off + 4, 200, 4);
+    late_add = sent(traffic.add(BUYER, off, 0, traffic.base(off) + 126, 4), 0);
+
+    // Lane 1 on again, still in PREOPEN, then a second all-instruments open
+    change_lanes(4'b1111);
+    enabled_from = segment_seq[$];
+    ioc = sent(traffic.add(THIRD, off, 1, traffic.base(off) + 100, 4, TIF_IOC), 2);
+    crossing_add = sent(traffic.add(SELLER, off, 1, traffic.base(off) + 100, 4), 1);
+    reopen_all = sent(traffic.control(256, ACTION_PHASE, 0, 1, PHASE_OPEN), 1);
+    offer(off, 110, 30);
+    bid(off + 4, 131, 1);
+    wait_sent();
+    finish_check("phase_lane_open_all");
+
+    expect_answer(open_all, RPT_CONTROL_ACK, 0, "all-instruments open with lane 1 off");
+    expect_answer(late_add, RPT_REJECT, R_LANE_DISABLED, "add on lane 1 while off");
+    expect_answer(ioc, RPT_REJECT, R_PHASE, "IOC on lane 1 after it is enabled again");
+    expect_rested(crossing_add, "crossing add on lane 1 after it is enabled again");
+    expect_answer(reopen_all, RPT_CONTROL_ACK, 0, "second all-instruments open");
+
+    // First open: 12 of 16 instruments change, 6 crossed books and 6 empty
+    expect_true(updates_seen(MD_PHASE, -1, disabled_from, enabled_from - 1) == 12,
+                $sformatf("%0d phase updates with lane 1 off, 12 expected",
+                          updates_seen(MD_PHASE, -1, disabled_from, enabled_from - 1)));
+    for (int i = off; i < 16; i += 4)
+      expect_true(updates_seen(MD_PHASE, i, 0, enabled_from - 1) == 0 &&
+                  updates_seen(MD_AUCTION, i, 0, enabled_from - 1) == 0,
+                  $sformatf("instrument %0d on the disabled lane untouched", i));
+    expect_true(updates_seen(MD_AUCTION, -1, disabled_from, enabled_from - 1, 1) == 6 &&
+                updates_seen(MD_AUCTION, -1, disabled_from, enabled_from - 1, 0) == 6,
+                "six uncrosses with volume and six without");
+
+    // Second open: only lane 1 changes, two crossed books and two empty
+    expect_true(updates_seen(MD_PHASE, -1, enabled_from) == 4, $sformatf("%0d phase updates at the second open, 4 expected",
+                                                                    updates_seen(MD_PHASE, -1, enabled_from)));
+    expect_true(updates_seen(MD_AUCTION, -1, enabled_from, '1, 1) == 2 &&
+                updates_seen(MD_AUCTION, -1, enabled_from, '1, 0) == 2,
+                "two uncrosses with volume and two without at the second open");
+
+    // Bids 20 at 130 and 5 at 118, offers 12 at 120 and 4 at 100. Volume 16
+    // on 120 to 130 with imbalance 4, reference at level 128.
+    expect_auction(off, seq_of(reopen_all), 128, 16, 4, 0);
+    expect_true(crossed_seen() == 0, "no book crossed in OPEN at the market-data port");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Instrument on a lane that the build does not have
+  // --------------------------------------------------------------------------
+  task phase_lane_absent();
+    int absent = 20;
+    logic [47:0] rejected[$];
+    logic [47:0] open_all;
+    env.standard_tables(8, 16, PHASE_PREOPEN);
+    env.config_.add_instrument(absent, 2, 0, 90000, 90128, PHASE_PREOPEN);
+    begin_test(60, 8, 16, 0);
+    expect_true(env.config_.num_lanes == 1, "test built with one lane");
+    start_lanes();
+    traffic.gap_max_ns = 10;
+
+    bid(0, 130, 10);
+    offer(0, 125, 8);
+    rejected.push_back(sent(traffic.control(0, ACTION_PHASE, absent, 0, PHASE_OPEN), 0));
+    rejected.push_back(sent(traffic.control(0, ACTION_REFERENCE, absent, 0, 0, 90100), 0));
+    rejected.push_back(sent(traffic.add(BUYER, absent, 0, 90100, 5), 0));
+    open_all = sent(traffic.control(0, ACTION_PHASE, 0, 1, PHASE_OPEN), 0);
+    offer(0, 120, 5);
+    rejected.push_back(sent(traffic.add(SELLER, absent, 1, 90100, 5), 1));
+    rejected.push_back(sent(traffic.control(0, ACTION_PHASE, absent, 0, PHASE_HALTED), 0));
+    wait_sent();
+    finish_check("phase_lane_absent");
+
+    foreach (rejected[i])
+      expect_answer(rejected[i], RPT_REJECT, R_LANE_DISABLED, $sformatf("message %0d on the absent lane", i));
+    expect_answer(open_all, RPT_CONTROL_ACK, 0, "all-instruments open");
+    expect_true(updates_seen(MD_PHASE, -1) == 16 && updates_seen(MD_PHASE, absent) == 0,
+                $sformatf("%0d phase updates, 16 expected, none for the absent lane", updates_seen(MD_PHASE, -1)));
+    expect_true(updates_seen(MD_AUCTION, -1, 0, '1, 1) == 1 && updates_seen(MD_AUCTION, -1, 0, '1, 0) == 15 &&
+                updates_seen(MD_REFERENCE, -1) == 0, "uncrosses of the present lane only");
+    expect_true(crossed_seen() == 0, "no book crossed in OPEN at the market-data port");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random traffic with phase changes, lanes switched between segments
+  // --------------------------------------------------------------------------
+  task phase_lane_random();
+    int messages = 3000;
+    int segments = 6;
+    int all_lanes = (1 << env.config_.num_lanes) - 1;
+    int with_lane_off = 0;
+    hsm_tb_random draw = new(seed ^ 64'h1A4E);
+    void'($value$plusargs("MESSAGES=%d", messages));
+    void'($value$plusargs("SEGMENTS=%d", segments));
+    begin_test(300);
+    start_lanes();
+    traffic.phase_percent = 6;
+    traffic.skew_max_ns = 150;
+    env.report_monitor.ready_percent = 80;
+    env.md_monitor.ready_percent = 80;
+    env.dram.aw_ready_percent = 80;
+    env.dram.w_ready_percent = 85;
+    env.dram.b_delay_max = 30;
+
+    for (int segment = 0; segment < segments; segment++) begin
+      if (segment > 0) begin
+        // Every other segment runs with at least one lane off
+        bit [MAX_LANES-1:0] mask = MAX_LANES'(draw.below(all_lanes + 1));
+        if (segment % 2 == 1 && mask == MAX_LANES'(all_lanes)) mask[draw.below(env.config_.num_lanes)] = 0;
+        change_lanes(mask);
+        if (mask != MAX_LANES'(all_lanes)) with_lane_off++;
+        $display("phase_lane_random: segment %0d from seq %0d, LANE_ENABLE %04b", segment, segment_seq[$], mask);
+      end
+      // Open with the new enables, a random change halfway, and a call
+      // period at the end, so that the next segment opens crossed books
+      traffic.send(traffic.control(0, ACTION_PHASE, 0, 1, PHASE_OPEN), 0);
+      for (int i = 0; i < messages / segments; i++) begin
+        traffic.random_message();
+        if (i % 64 == 63) traffic.heartbeats_all();
+        if (i % 256 == 255) wait_sent();
+        if (i == messages / segments / 2) traffic.send(traffic.control(0, ACTION_PHASE, 0, 1, draw.below(4)), 0);
+        if (i == messages / segments * 3 / 4) traffic.send(traffic.control(0, ACTION_PHASE, 0, 1, PHASE_PREOPEN), 0);
+      end
+    end
+    traffic.heartbeats_all();
+    wait_sent();
+    finish_check("phase_lane_random");
+    $display("phase_lane_random: %0d uncrosses, %0d with volume, %0d LANE_DISABLED, %0d segments with a lane off",
+             env.book.uncross_count, auction_count(1), env.book.reject_count[R_LANE_DISABLED], with_lane_off);
+    expect_true(env.config_.num_lanes > 1, "test built with several lanes");
+    expect_true(with_lane_off >= segments / 2, "segments with a lane off");
+    expect_true(env.book.reject_count[R_LANE_DISABLED] > 0, "messages to disabled lanes");
+    expect_true(auction_count(1) > 0, "uncrosses with volume");
+    expect_true(crossed_seen() == 0, "no book crossed in OPEN at the market-data port");
+  endtask
+
   // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
@@ -951,6 +1405,10 @@ class hsm_tb_tests_session extends hsm_tb_tests_auction;
       "activity_stall":        activity_stall();
       "kill_full":             full_store(0);
       "mass_full":             full_store(1);
+      "phase_lane_single":     phase_lane_single();
+      "phase_lane_open_all":   phase_lane_open_all();
+      "phase_lane_random":     phase_lane_random();
+      "phase_lane_absent":     phase_lane_absent();
       default: super.run(name);
     endcase
   endtask

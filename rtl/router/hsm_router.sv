@@ -44,6 +44,8 @@ module hsm_router
 
   localparam int WORD_W = $bits(table_word_t);
 
+  typedef logic [LANE_W-1:0] lane_index_t;
+
 
   // ==========================================================================
   // Declarations
@@ -60,6 +62,8 @@ module hsm_router
   // Table storage
   logic         [NUM_INSTRUMENTS-1:0]      configured;
   logic         [NUM_INSTRUMENTS-1:0][1:0] phase;
+  lane_index_t  [NUM_INSTRUMENTS-1:0]      lane_of;
+  logic         [NUM_INSTRUMENTS-1:0]      usable;
   logic                                    ram_ce;
   logic                                    ram_we;
   logic         [        INSTR_W-1:0]      ram_addr;
@@ -87,6 +91,7 @@ module hsm_router
   // Band stage
   logic                                    band_valid;
   logic                                    band_advance;
+  logic                                    band_free;
   logic                                    band_serial;
   seq_msg_t                                band_msg;
   logic                                    band_configured;
@@ -99,6 +104,7 @@ module hsm_router
   logic         [  PRICE_W-LEVEL_W:0]      band_upper_price;
   logic         [  PRICE_W-LEVEL_W:0]      band_upper_base;
   logic                                    band_in;
+  logic         [         LANE_W-1:0]      band_order_lane;
 
   // Issue stage
   logic                                    issue_valid;
@@ -163,13 +169,13 @@ module hsm_router
   logic                                    walk_advance;
   logic                                    walk_restart;
   logic         [        INSTR_W-1:0]      walk_ahead;
-  logic                                    here_configured;
+  logic                                    here_usable;
   logic         [                1:0]      here_phase;
-  logic                                    ahead_configured;
+  logic                                    ahead_usable;
   logic         [                1:0]      ahead_phase;
   logic                                    walk_advanced;
   logic                                    walk_restarted;
-  logic                                    look_configured;
+  logic                                    look_usable;
   logic         [                1:0]      look_phase;
   logic                                    look_valid;
   logic                                    walk_commit;
@@ -280,10 +286,11 @@ module hsm_router
       .rdata(ram_rdata)
   );
 
-  // Configured flags and phases
+  // Configured flags, lanes and phases
   // They load by rows of TABLE_ROW entries, one enable a row, so that a row
   // shares one clock gate. An entry of a loading row that is not written
-  // takes its own value.
+  // takes its own value. The lane is kept here as well as in the RAM because
+  // the walk and its commit need every entry's lane enable at once.
   localparam int TABLE_ROW = 32;
   localparam int ROW_W = $clog2(TABLE_ROW);
 
@@ -304,14 +311,17 @@ module hsm_router
       logic phase_here;
 
       assign write_here = table_write && (table_addr == INSTR_W'(I));
+      assign usable[I] = configured[I] && lanes_on[lane_of[I]];
       assign phase_here = write_here || (phase_update && (msg.instrument == INSTR_W'(I))) ||
-          (walk_commit && configured[I]);
+          (walk_commit && usable[I]);
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           configured[I] <= 1'b0;
+          lane_of[I]    <= '0;
         end else if (row_write) begin
           configured[I] <= write_here ? wdata_configured : configured[I];
+          lane_of[I]    <= write_here ? wdata_entry.lane : lane_of[I];
         end
       end
 
@@ -415,6 +425,7 @@ module hsm_router
   // waits on ram_hold.
 
   assign band_advance = band_valid && !issue_valid;
+  assign band_free    = !band_valid || !issue_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -426,8 +437,16 @@ module hsm_router
 
   always_ff @(posedge clk) begin
     if (read_advance) begin
-      band_msg        <= read_msg;
-      band_serial     <= read_serial;
+      band_msg    <= read_msg;
+      band_serial <= read_serial;
+    end
+  end
+
+  // The flags load whenever the stage is free, not on read_advance, so the
+  // wide fan-out of read_advance stays out of the 1,024-way selection. With
+  // the read stage empty they take a value that nothing uses.
+  always_ff @(posedge clk) begin
+    if (band_free) begin
       band_configured <= configured[read_msg.msg.instrument];
       band_phase      <= phase[read_msg.msg.instrument];
     end
@@ -467,6 +486,11 @@ module hsm_router
     end
   end
 
+  // The lane enables of the message are looked up a stage early, which
+  // keeps the LANE_ENABLE selection off the plan and the lane queue writes.
+  // LANE_ENABLE changes only while the engine is stopped.
+  assign band_order_lane = band_msg.msg.order_id[SLOT_W+GEN_W+:LANE_W];
+
   always_ff @(posedge clk) begin
     if (band_advance) begin
       issue_msg        <= band_msg;
@@ -476,6 +500,8 @@ module hsm_router
       issue_word       <= band_word;
       issue_level      <= band_level;
       issue_in_band    <= band_in;
+      table_lane_on    <= lanes_on[band_word.lane];
+      order_lane_on    <= lanes_on[band_order_lane];
     end
   end
 
@@ -495,8 +521,6 @@ module hsm_router
     end
   end
 
-  assign table_lane_on = lanes_on[issue_word.lane];
-  assign order_lane_on = lanes_on[msg_order_id.lane];
   assign add_level = msg.market ? (msg.side == SIDE_BUY ? '1 : '0) : issue_level;
 
   always_comb begin
@@ -634,6 +658,9 @@ module hsm_router
               end else if (!issue_configured) begin
                 plan_reject = 1'b1;
                 plan_reason = RSN_UNKNOWN_INSTRUMENT;
+              end else if (!table_lane_on) begin
+                plan_reject = 1'b1;
+                plan_reason = RSN_LANE_DISABLED;
               end else begin
                 plan_direct_count = 2'd2;
                 plan_event[0].kind = EVT_CONTROL_ACK;
@@ -645,8 +672,7 @@ module hsm_router
                 plan_cmd.op = CMD_END;
                 plan_cmd.last = 1'b1;
                 plan_phase_update = 1'b1;
-                plan_special          = table_lane_on && (issue_phase != PHASE_OPEN) &&
-                    (msg.phase == PHASE_OPEN);
+                plan_special = (issue_phase != PHASE_OPEN) && (msg.phase == PHASE_OPEN);
                 plan_special_cmd.op = CMD_UNCROSS;
                 plan_special_cmd.last = 1'b1;
                 plan_special_cmd.match = 1'b1;
@@ -660,6 +686,9 @@ module hsm_router
               if (!issue_configured) begin
                 plan_reject = 1'b1;
                 plan_reason = RSN_UNKNOWN_INSTRUMENT;
+              end else if (!table_lane_on) begin
+                plan_reject = 1'b1;
+                plan_reason = RSN_LANE_DISABLED;
               end else begin
                 plan_direct_count   = 2'd2;
                 plan_event[0].kind  = EVT_CONTROL_ACK;
@@ -818,32 +847,31 @@ module hsm_router
   // All-instruments phase walk
   // ==========================================================================
 
-  // The walk reads the configured flag and phase of its index from
-  // registers, so the 1,024-way selections end in flops and not in the RAM
-  // enable. Each cycle the entries at the index and at the index plus one
-  // are registered, and the move of the index in that cycle picks one of
-  // them, or entry 0 after a restart. A window write makes them stale for
-  // one cycle, in which the walk waits.
-  assign walk_ahead = walk_index + 1'b1;
-
+  // The walk reads the usable flag and phase of its index from registers,
+  // so the 1,024-way selections end in flops and not in the RAM enable.
+  // Each cycle the entries at the index and at the index plus one, both
+  // walk registers, are registered, and the move of the index in that cycle
+  // picks one of them, or entry 0 after a restart. A window write makes
+  // them stale for one cycle, in which the walk waits. LANE_ENABLE changes
+  // only while the engine is stopped, so it needs no such wait.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      here_configured  <= 1'b0;
-      here_phase       <= PHASE_CLOSED;
-      ahead_configured <= 1'b0;
-      ahead_phase      <= PHASE_CLOSED;
-      walk_advanced    <= 1'b0;
-      walk_restarted   <= 1'b0;
-      look_valid       <= 1'b0;
+      here_usable    <= 1'b0;
+      here_phase     <= PHASE_CLOSED;
+      ahead_usable   <= 1'b0;
+      ahead_phase    <= PHASE_CLOSED;
+      walk_advanced  <= 1'b0;
+      walk_restarted <= 1'b0;
+      look_valid     <= 1'b0;
     end else begin
-      if (configured[walk_index] != here_configured) begin
-        here_configured <= configured[walk_index];
+      if (usable[walk_index] != here_usable) begin
+        here_usable <= usable[walk_index];
       end
       if (phase[walk_index] != here_phase) begin
         here_phase <= phase[walk_index];
       end
-      if (configured[walk_ahead] != ahead_configured) begin
-        ahead_configured <= configured[walk_ahead];
+      if (usable[walk_ahead] != ahead_usable) begin
+        ahead_usable <= usable[walk_ahead];
       end
       if (phase[walk_ahead] != ahead_phase) begin
         ahead_phase <= phase[walk_ahead];
@@ -860,12 +888,13 @@ module hsm_router
     end
   end
 
-  assign look_configured = walk_restarted ? configured[0] :
-      walk_advanced ? ahead_configured : here_configured;
-  assign look_phase = walk_restarted ? phase[0] : walk_advanced ? ahead_phase : here_phase;
+  assign look_usable = walk_restarted ? usable[0] : walk_advanced ? ahead_usable : here_usable;
+  assign look_phase  = walk_restarted ? phase[0] : walk_advanced ? ahead_phase : here_phase;
 
   assign walk_active = issue_valid && plan_walk && (sent_order || load_order) && look_valid;
 
+  // An instrument on a lane that is not usable counts as unconfigured for
+  // the walk, so it keeps its phase and gets no phase update.
   hsm_router_walk u_walk (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -879,9 +908,10 @@ module hsm_router
       .all_free        (all_free),
       .table_grant     (table_grant),
       .index           (walk_index),
+      .index_ahead     (walk_ahead),
       .index_advance   (walk_advance),
       .index_restart   (walk_restart),
-      .index_configured(look_configured),
+      .index_configured(look_usable),
       .index_phase     (look_phase),
       .read            (walk_read),
       .eval            (walk_eval),

@@ -24,6 +24,8 @@ bind hsm_router hsm_router_chk #(
     .item_seq    (issue_msg.seq),
     .item_source (load_direct ? '0 : {1'b0, load_lane_index} + 1'b1),
     .item_last   (load_direct ? next_event.last : next_cmd.last),
+    .walk_index  (walk_index),
+    .walk_ahead  (walk_ahead),
     .table_req   (instr_table.req),
     .table_ack   (instr_table.ack),
     .router_idle (cfg.router_idle)

@@ -26,6 +26,8 @@ module hsm_router_chk
     input logic         [    SEQ_W-1:0] item_seq,
     input logic         [     LANE_W:0] item_source,
     input logic                         item_last,
+    input logic         [  INSTR_W-1:0] walk_index,
+    input logic         [  INSTR_W-1:0] walk_ahead,
     input logic                         table_req,
     input logic                         table_ack,
     input logic                         router_idle
@@ -63,6 +65,10 @@ module hsm_router_chk
       {order_valid, direct_valid, lane_valid}
   ))
   else $error("router output valid unknown");
+
+  a_walk_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_ahead == walk_index + 1'b1)
+  else $error("walk lookahead index is not the index plus one");
 
   a_ack_with_req :
   assert property (@(posedge clk) disable iff (!rst_n) table_ack |-> table_req)

@@ -17,6 +17,7 @@ module hsm_router_walk
     input  logic                          all_free,
     input  logic                          table_grant,
     output logic      [      INSTR_W-1:0] index,
+    output logic      [      INSTR_W-1:0] index_ahead,
     output logic                          index_advance,
     output logic                          index_restart,
     input  logic                          index_configured,
@@ -209,30 +210,37 @@ module hsm_router_walk
     end
   end
 
+  // The index plus one is kept in a register of its own, so the lookahead
+  // selection in the router starts from a flop and not from an incrementer.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       index         <= '0;
+      index_ahead   <= INSTR_W'(1);
       lane          <= '0;
       pending_phase <= 1'b0;
       pending_instr <= '0;
     end else if (start) begin
       index         <= '0;
+      index_ahead   <= INSTR_W'(1);
       pending_phase <= 1'b0;
     end else if (active) begin
       if (step) begin
-        index <= index + 1'b1;
+        index       <= index_ahead;
+        index_ahead <= index_ahead + 1'b1;
       end
       if ((state == WALK_DIRECT) && load_direct) begin
         pending_phase <= 1'b1;
         pending_instr <= index;
       end
       if ((state == WALK_DIRECT_LAST) && load_direct) begin
-        lane  <= first_lane;
-        index <= '0;
+        lane        <= first_lane;
+        index       <= '0;
+        index_ahead <= INSTR_W'(1);
       end
       if ((state == WALK_LANE_END) && load_lane) begin
-        lane  <= next_lane;
-        index <= '0;
+        lane        <= next_lane;
+        index       <= '0;
+        index_ahead <= INSTR_W'(1);
       end
     end
   end

@@ -104,6 +104,12 @@ module tb_router
   int                                 direct_loaded;
   int                                 lane_loaded      [      NUM_LANES];
 
+  // Counts that show the lane rules were exercised
+  int                                 control_disabled;
+  int                                 walk_changed;
+  int                                 walk_kept;
+  int                                 uncross_count;
+
   // Cfg forwarding expectations: lane, local, instrument, base
   logic         [               63:0] expect_cfg       [              $];
 
@@ -112,6 +118,13 @@ module tb_router
     mask = '0;
     for (int l = 0; l < NUM_LANES; l++) mask[l] = lane_enable[l];
     return mask;
+  endfunction
+
+  // Configured and on a lane that is present and enabled
+  function automatic logic usable(int instrument);
+    int lane;
+    lane = int'(model_entry[instrument].lane);
+    return model_configured[instrument] && lane < NUM_LANES && lane_enable[lane];
   endfunction
 
   // Tags order every item by message, then source: direct 0, lane l is l+1
@@ -317,7 +330,8 @@ module tb_router
         event_t pending;
         pending = ack_event(EVT_CONTROL_ACK, m, 1'b0);
         for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
-          if (model_configured[i] && model_entry[i].phase != m.phase) begin
+          if (usable(i) && model_entry[i].phase != m.phase) begin
+            walk_changed++;
             push_event(pending);
             pending            = '0;
             pending.kind       = EVT_PHASE;
@@ -331,8 +345,9 @@ module tb_router
       for (int l = 0; l < NUM_LANES; l++) begin
         if (enabled[l]) begin
           for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
-            if (model_configured[i] && int'(model_entry[i].lane) == l &&
-                model_entry[i].phase != PHASE_OPEN && m.phase == PHASE_OPEN) begin
+            logic owned;
+            owned = usable(i) && int'(model_entry[i].lane) == l;
+            if (owned && model_entry[i].phase != PHASE_OPEN && m.phase == PHASE_OPEN) begin
               push_cmd(l, uncross_cmd(i, 1'b0));
             end
           end
@@ -340,12 +355,19 @@ module tb_router
         end
       end
       for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
-        if (model_configured[i]) model_entry[i].phase = m.phase;
+        if (usable(i)) begin
+          model_entry[i].phase = m.phase;
+        end else if (model_configured[i] && model_entry[i].phase != m.phase) begin
+          walk_kept++;
+        end
       end
     end else if (m.msg_type == MSG_CONTROL && m.action == CTL_SET_PHASE) begin
       if (!model_configured[instrument]) begin
         reject = 1'b1;
         reason = RSN_UNKNOWN_INSTRUMENT;
+      end else if (table_lane >= NUM_LANES || !enabled[table_lane]) begin
+        reject = 1'b1;
+        reason = RSN_LANE_DISABLED;
       end else begin
         event_t phase_event;
         entry.direct = 1'b1;
@@ -360,6 +382,7 @@ module tb_router
         for (int l = 0; l < NUM_LANES; l++) begin
           if (enabled[l]) begin
             if (l == table_lane && old_phase != PHASE_OPEN && m.phase == PHASE_OPEN) begin
+              uncross_count++;
               push_cmd(l, uncross_cmd(instrument, 1'b1));
             end else begin
               push_cmd(l, end_cmd());
@@ -372,6 +395,9 @@ module tb_router
       if (!model_configured[instrument]) begin
         reject = 1'b1;
         reason = RSN_UNKNOWN_INSTRUMENT;
+      end else if (table_lane >= NUM_LANES || !enabled[table_lane]) begin
+        reject = 1'b1;
+        reason = RSN_LANE_DISABLED;
       end else begin
         event_t ref_event;
         entry.direct = 1'b1;
@@ -409,6 +435,9 @@ module tb_router
       entry.direct = 1'b1;
       entry.lanes  = '0;
       push_event(reject_event(m, reason));
+      if (m.verdict == 0 && m.msg_type == MSG_CONTROL && reason == RSN_LANE_DISABLED) begin
+        control_disabled++;
+      end
     end
     expect_order.push_back(entry);
     message_count++;
@@ -850,6 +879,35 @@ module tb_router
     send_queue.push_back(s);
   endtask
 
+  // One control message for one instrument
+  task automatic send_control(logic [1:0] action, int instrument, logic [1:0] new_phase,
+                              logic [PRICE_W-1:0] price);
+    seq_msg_t s;
+    s                = random_message(0, 0);
+    s.msg.msg_type   = MSG_CONTROL;
+    s.msg.action     = action;
+    s.msg.scope      = 1'b0;
+    s.msg.instrument = INSTR_W'(instrument);
+    s.msg.phase      = new_phase;
+    s.msg.price      = price;
+    s.msg.verdict    = '0;
+    send_queue.push_back(s);
+  endtask
+
+  // Phase and reference read through the window against values worked out
+  // by the test itself, apart from the model
+  task automatic expect_entry(int addr, logic [1:0] want_phase, logic [PRICE_W-1:0] want_ref);
+    logic         [TABLE_DATA_W-1:0] rdata;
+    instr_entry_t                    entry;
+    table_access(1'b0, addr, '0, rdata);
+    entry = rdata[INSTR_ENTRY_W-1:0];
+    if (entry.phase !== want_phase || entry.ref_price !== want_ref) begin
+      $error("instrument %0d phase %0d reference %0d, expected phase %0d reference %0d", addr,
+             entry.phase, entry.ref_price, want_phase, want_ref);
+      errors++;
+    end
+  endtask
+
   // Instruments 0 to count-1 on lane i % NUM_LANES and OPEN, except the
   // moved ones, then a walk to OPEN that must end within the bound
   task automatic gap_walk(int count, int moved[$]);
@@ -917,6 +975,10 @@ module tb_router
 
   initial begin
     errors           = 0;
+    control_disabled = 0;
+    walk_changed     = 0;
+    walk_kept        = 0;
+    uncross_count    = 0;
     cycle            = 0;
     last_progress    = 0;
     message_count    = 0;
@@ -988,6 +1050,108 @@ module tb_router
 
         // Lane 0 alone, at the top of the table
         gap_walk(NUM_INSTRUMENTS, '{NUM_INSTRUMENTS - 4});
+        check_table();
+      end
+
+      "phase_disabled": begin
+        // Lane 1 is disabled. Lanes 2 and 3 are enabled, and absent from a
+        // one-lane build.
+        int                 names      [8];
+        logic [        1:0] lanes_of   [8];
+        logic [        1:0] phases_of  [8];
+        logic               on_lane    [8];
+        logic [        1:0] want_phase [8];
+        logic [PRICE_W-1:0] want_ref   [8];
+        int                 count_from;
+
+        names = '{10, 11, 12, 13, 14, 20, 1000, 0};
+        lanes_of = '{0, 1, 2, 1, 1, 3, 1, 1};
+        phases_of = '{
+            PHASE_PREOPEN,
+            PHASE_PREOPEN,
+            PHASE_HALTED,
+            PHASE_CLOSED,
+            PHASE_PREOPEN,
+            PHASE_OPEN,
+            PHASE_PREOPEN,
+            PHASE_HALTED
+        };
+        lane_enable = 4'b1101;
+        cfg.lane_enable = lane_enable;
+        configured_list.delete();
+        for (int n = 0; n < 8; n++) begin
+          instr_entry_t entry;
+          entry       = random_entry();
+          entry.lane  = lanes_of[n];
+          entry.phase = phases_of[n];
+          // Entry 14 is written unconfigured, so its lane is never consulted
+          table_write(names[n], names[n] != 14, entry);
+          if (names[n] != 14) configured_list.push_back(names[n]);
+          on_lane[n]    = (int'(lanes_of[n]) < NUM_LANES) && lane_enable[lanes_of[n]];
+          want_phase[n] = entry.phase;
+          want_ref[n]   = entry.ref_price;
+        end
+        wait_drained();
+
+        // Single-instrument changes: lane 1 rejects, 14 is unconfigured
+        count_from = control_disabled;
+        send_control(CTL_SET_PHASE, 11, PHASE_OPEN, 0);
+        send_control(CTL_SET_REFERENCE, 11, 32'd0, want_ref[1] + 32'd3);
+        send_control(CTL_SET_PHASE, 13, PHASE_OPEN, 0);
+        send_control(CTL_SET_PHASE, 14, PHASE_OPEN, 0);
+        send_control(CTL_SET_REFERENCE, 14, 32'd0, 32'd77);
+        send_control(CTL_SET_PHASE, 12, PHASE_PREOPEN, 0);
+        send_control(CTL_SET_REFERENCE, 12, 32'd0, want_ref[2] + 32'd5);
+        send_control(CTL_SET_PHASE, 10, PHASE_HALTED, 0);
+        wait_drained();
+        if (on_lane[2]) begin
+          want_phase[2] = PHASE_PREOPEN;
+          want_ref[2]   = want_ref[2] + 32'd5;
+        end
+        want_phase[0] = PHASE_HALTED;
+        if (control_disabled - count_from != (on_lane[2] ? 3 : 5)) begin
+          $error("%0d control messages rejected LANE_DISABLED, expected %0d",
+                 control_disabled - count_from, on_lane[2] ? 3 : 5);
+          errors++;
+        end
+        for (int n = 0; n < 8; n++) begin
+          if (names[n] != 14) expect_entry(names[n], want_phase[n], want_ref[n]);
+        end
+
+        // Walks with lane 1 disabled keep its instruments as they were
+        send_walk(PHASE_OPEN);
+        send_walk(PHASE_OPEN);
+        wait_drained();
+        for (int n = 0; n < 8; n++) begin
+          if (on_lane[n]) want_phase[n] = PHASE_OPEN;
+          if (names[n] != 14) expect_entry(names[n], want_phase[n], want_ref[n]);
+        end
+        if (walk_kept == 0) begin
+          $error("no walk kept the phase of an instrument on a disabled lane");
+          errors++;
+        end
+
+        // Lane 1 enabled again: its instruments enter OPEN through the uncross
+        lane_enable     = 4'hF;
+        cfg.lane_enable = lane_enable;
+        repeat (4) @(posedge clk);
+        count_from = uncross_count;
+        send_control(CTL_SET_PHASE, 11, PHASE_OPEN, 0);
+        send_walk(PHASE_OPEN);
+        wait_drained();
+        for (int n = 0; n < 8; n++) begin
+          on_lane[n] = (int'(lanes_of[n]) < NUM_LANES) && lane_enable[lanes_of[n]];
+          if (on_lane[n]) want_phase[n] = PHASE_OPEN;
+          if (names[n] != 14) expect_entry(names[n], want_phase[n], want_ref[n]);
+        end
+        if (NUM_LANES > 1 && uncross_count - count_from != 1) begin
+          $error("instrument 11 re-enabled gave %0d uncrosses, expected 1",
+                 uncross_count - count_from);
+          errors++;
+        end
+        $display(
+            "tb_router: %0d control rejects for a disabled lane, %0d walk phases kept, %0d changed",
+            control_disabled, walk_kept, walk_changed);
         check_table();
       end
 
