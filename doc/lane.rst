@@ -259,8 +259,9 @@ Each has a fixed outcome.
   writes of its address, so it sees every write posted up to and including
   its own cycle. A write posted in the same cycle as a read of the same
   slot is seen by that read.
-* Slot valid flags. The row read forwards a flag set or cleared in the same
-  cycle.
+* Slot valid flags. A set or clear is held for one cycle in a pending
+  register. Both row reads see it, and the flag read also sees a change
+  requested in its own cycle.
 * Occupancy bitmaps. A bit write is held for one cycle in a pending
   register before it reaches its row, so the late write request drives no
   row enable. Every row read forwards the pending write. The occupancy bit
@@ -563,6 +564,8 @@ engine registers.
    Uncross result         ``result_valid``
    Bitmap pending write   Bit write
    Row read registers     Row read
+   Slot flag pending      Set or clear request
+   change
    ====================== ===================================================
 
 The sweep reads the occupancy row beside every record and the cancel reads
@@ -701,22 +704,33 @@ estimated from fan-out, before any layout repair.
    ========================= ===========================================
    Quantity                  Value
    ========================= ===========================================
-   Cells                     277,361 (61,189 registers)
+   Cells                     268,712 (61,239 registers)
    RAM macros                71 of 2,048 × 39, 3 register files of
                              128 × 64
-   Area                      279,290 µm²
-   Worst setup slack         −13 ps, on 56 endpoints
-   Total negative slack      −490 ps
-   Layout estimate           Clock met with 61 ps to spare
+   Area                      279,049 µm²
+   Worst setup slack         −64 ps, on 3 endpoints
+   Total negative slack      −75 ps
+   Layout estimate           Clock met with 54 ps to spare
    ========================= ===========================================
 
-The failing endpoints are entries of a record write queue. An add that
-rests at an empty level writes its record only when the occupancy bit,
-picked from the held row, shows the level empty, and the store write mux
-selects the record by that request before the bank select and the queue
-load enables. One bitmap clock-gate latch ends at zero slack. The latest
-path of the layout estimate runs from the merge flags of a level bank
-through the merged read data to the low sums of the uncross gather.
+Before the write fields of the book mux defaulted to the matcher's own,
+the same run missed by 13 ps on 56 entries of a record write queue
+(277,361 cells, 61,189 registers, estimate met with 61 ps to spare). An
+add that rests at an empty level writes its record only when the
+occupancy bit shows the level empty, and the mux selected the record by
+that request ahead of the bank select and the queue load enables. These
+endpoints no longer fail. The three that fail now run in the uncross from
+the used-up flags through a 32-bit subtraction, built by synthesis as a
+ripple-carry chain, back to those flags and to ``left_done``. The same
+path met in a run that differed only in how the order store reads its
+pending flag change (+21 ps worst, 273,642 cells), so its slack follows
+the adder that synthesis picks. The latest path of the layout estimate
+runs from the write slot of a record bank queue through the merged read
+data to the hidden quantity of the sweep. In the synthesis step of ``make
+pnr`` (the whole engine with one lane of this size) no lane endpoint
+fails before repair, the worst having 42 ps to spare, and the path from
+the bank counts through the bank choice to the valid rows, once 54 ps
+short, no longer exists.
 
 The first run of the lane with the uncross missed by 165 ps on about 500
 endpoints. The following table lists the paths that were shortened, each
@@ -796,35 +810,48 @@ of the lane.
                                       with the row select in the RAM wrapper, so
                                       each net reaches one row of macros (3 of the
                                       48 of a level bank)
+   Slot valid flag rows               Set and clear requests wait one cycle in a
+                                      pending register, so every row enable is
+                                      decoded from flops. Both row reads take the
+                                      rows with the pending change applied, from
+                                      the logic that forms the row writes
+   Record write fields                The matcher's own fields are the default of
+                                      the store write mux, so its late request
+                                      steers no field, and the sweep's record data
+                                      passes only the last mux
+   Bitmap clock-gate enables          The pending bitmap row is also held as two
+                                      one-hot halves, so each latch enable is an
+                                      AND of two flops
    ================================== =============================================
 
 The following table gives the full-size lane synthesized as ``make synth
-SYNTH_UNITS=hsm_lane:4`` runs it, before and after these changes. Slacks before
-repair use ideal clocks and fan-out wires, and the estimate is the layout
-estimate of the synthesis log. Both columns hold the instrument table copy
-in flops (10,794 registers).
+SYNTH_UNITS=hsm_lane:4`` runs it, before the changes, after those up to the
+RAM macro inputs, and after all of them. Slacks before repair use ideal
+clocks and fan-out wires, and the estimate is the layout estimate of the
+synthesis log. All columns hold the instrument table copy in flops (10,794
+registers).
 
 .. table:: Full-size lane alone
 
-   ========================= ================ ================
-   Quantity                  Before           After
-   ========================= ================ ================
-   Cells                     945,535          964,431
-   Registers                 200,283          200,226
-   Area                      1,091,116 µm²    1,088,726 µm²
-   Worst slack before repair −1,502 ps        −17 ps
-   Total negative slack      −2,419,564 ps    −757 ps
-   Layout estimate           Met, 4 ps spare  Met, 60 ps spare
-   ========================= ================ ================
+   ========================= ================ ================ ================
+   Quantity                  Before           Macro inputs     After
+   ========================= ================ ================ ================
+   Cells                     945,535          964,431          922,014
+   Registers                 200,283          200,226          200,306
+   Area                      1,091,116 µm²    1,088,726 µm²    1,092,552 µm²
+   Worst slack before repair −1,502 ps        −17 ps           +39 ps
+   Total negative slack      −2,419,564 ps    −757 ps          0 ps
+   Layout estimate           Met, 4 ps spare  Met, 60 ps spare Met, 58 ps spare
+   ========================= ================ ================ ================
 
-No macro pin fails before repair after the changes. The 68 endpoints that
-still fail, by 17 ps at worst, are flags of the slot valid rows, whose row
-enables follow the set request from the matcher state through the
-unbuffered fan-out of 256 rows, and seven bitmap clock-gate latches end at
-zero slack. Repair buffers the flag enables. The latest path of the layout
-estimate runs in the uncross from the used-up flags through the
-fill-quantity select and a 32-bit subtraction to the level entry of a side.
-Layout was not run.
+With the changes up to the RAM macro inputs, 68 endpoints still failed by
+17 ps at worst. They were flags of the slot valid rows, whose row enables
+followed the set request from the matcher state through the unbuffered
+fan-out of 256 rows, and seven bitmap clock-gate latches ended at zero
+slack. No endpoint fails after all the changes. The worst path runs from
+the pending flag clear through the row read to the held flag row. The
+latest path of the layout estimate runs in the uncross gather from the
+visible sums to its FIFO. Layout was not run.
 
 Verification
 ============
@@ -840,7 +867,8 @@ with every fill and cancel within the open quantity of its order. The
 order store has its own testbench ``tb_order_store``, which checks
 allocation order, posted record writes with slice masks, quad reads, valid
 flags and the scan rows against a reference store, with the free-slot queue
-moving through its RAM. The following table lists the tests.
+moving through its RAM. One phase reads the flags and scans right behind
+every flag change. The following table lists the tests.
 
 .. table:: Lane tests
 

@@ -50,6 +50,12 @@ bind hsm_lane hsm_lane_chk u_lane_chk (
     .row_write_own_level(ladder.bit_level == ladder.row_level),
     .best_lookup(u_matcher.looking || u_matcher.u_cancel.rec_load ||
                  u_matcher.u_uncross.result_valid),
+    .best_writes({
+      u_matcher.own_ladder.best_write,
+      u_matcher.sweep_ladder.best_write,
+      u_matcher.cancel_ladder.best_write,
+      u_matcher.uncross_ladder.best_write
+    }),
     .engine_best_write(u_matcher.own_ladder.best_write || u_matcher.sweep_ladder.best_write ||
                        u_matcher.cancel_ladder.best_write || u_matcher.uncross_ladder.best_write),
     .bit_write_owned((!u_matcher.sweep_ladder.bit_write || u_matcher.sweep_owns) &&

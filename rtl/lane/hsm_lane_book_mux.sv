@@ -117,9 +117,12 @@ module hsm_lane_book_mux
 
   // An engine that does not own the book drives no request, so each request
   // is the OR of the four. Read addresses follow the owner flags, which are
-  // flops, so the late request decisions gate only enables. Write fields
-  // follow their requests. A head read right behind a level read takes its
-  // slot from the level data here, after every other mux.
+  // flops, so the late request decisions gate only enables. At most one
+  // record write is requested in a cycle. Its fields default to the
+  // matcher's own, whose request is the latest, and the sweep is tested
+  // first, so its late record data passes only the last mux. A head read
+  // right behind a level read takes its slot from the level data here,
+  // after every other mux.
   always_comb begin
     main_store.read = own_store.read || sweep_store.read || cancel_store.read || uncross_store.read;
     main_store.read_slot = level_head_read ? main_ladder.read_entry.head :
@@ -128,16 +131,28 @@ module hsm_lane_book_mux
         uncross_owns ? uncross_store.read_slot : own_store.read_slot;
 
     main_store.write = own_store.write || sweep_store.write || cancel_store.write ||
-        uncross_store.write;
-    main_store.write_slot = own_store.write ? own_store.write_slot :
-        sweep_store.write ? sweep_store.write_slot :
-        uncross_store.write ? uncross_store.write_slot : cancel_store.write_slot;
-    main_store.write_mask = own_store.write ? own_store.write_mask :
-        sweep_store.write ? sweep_store.write_mask :
-        uncross_store.write ? uncross_store.write_mask : cancel_store.write_mask;
-    main_store.write_record = own_store.write ? own_store.write_record :
-        sweep_store.write ? sweep_store.write_record :
-        uncross_store.write ? uncross_store.write_record : cancel_store.write_record;
+        uncross_store.write || (post_valid && post.rec_write);
+    if (sweep_store.write) begin
+      main_store.write_slot   = sweep_store.write_slot;
+      main_store.write_mask   = sweep_store.write_mask;
+      main_store.write_record = sweep_store.write_record;
+    end else if (post_valid && post.rec_write) begin
+      main_store.write_slot   = post.rec_slot;
+      main_store.write_mask   = post.rec_mask;
+      main_store.write_record = post.rec;
+    end else if (uncross_store.write) begin
+      main_store.write_slot   = uncross_store.write_slot;
+      main_store.write_mask   = uncross_store.write_mask;
+      main_store.write_record = uncross_store.write_record;
+    end else if (cancel_store.write) begin
+      main_store.write_slot   = cancel_store.write_slot;
+      main_store.write_mask   = cancel_store.write_mask;
+      main_store.write_record = cancel_store.write_record;
+    end else begin
+      main_store.write_slot   = own_store.write_slot;
+      main_store.write_mask   = own_store.write_mask;
+      main_store.write_record = own_store.write_record;
+    end
 
     main_store.flag_read = cancel_store.flag_read;
     main_store.flag_slot = cancel_store.flag_slot;
@@ -162,19 +177,14 @@ module hsm_lane_book_mux
     main_store.quad_read = cancel_store.quad_read;
     main_store.quad_base = cancel_store.quad_base;
     main_store.quad_mask = cancel_store.quad_mask;
-
-    if (post_valid && post.rec_write) begin
-      main_store.write        = 1'b1;
-      main_store.write_slot   = post.rec_slot;
-      main_store.write_mask   = post.rec_mask;
-      main_store.write_record = post.rec;
-    end
   end
 
   // ==========================================================================
   // Ladder requests
   // ==========================================================================
 
+  // Level and best-price write fields default to the matcher's own, as for
+  // the record writes. At most one engine requests each in a cycle.
   logic own_owns;
 
   assign own_owns = !(sweep_owns || cancel_owns || uncross_owns);
@@ -195,18 +205,18 @@ module hsm_lane_book_mux
 
     main_ladder.write = own_ladder.write || sweep_ladder.write || cancel_ladder.write ||
         uncross_ladder.write;
-    main_ladder.write_instr = own_ladder.write ? own_ladder.write_instr :
-        sweep_ladder.write ? sweep_ladder.write_instr :
-        uncross_ladder.write ? uncross_ladder.write_instr : cancel_ladder.write_instr;
-    main_ladder.write_side = own_ladder.write ? own_ladder.write_side :
-        sweep_ladder.write ? sweep_ladder.write_side :
-        uncross_ladder.write ? uncross_ladder.write_side : cancel_ladder.write_side;
-    main_ladder.write_level = own_ladder.write ? own_ladder.write_level :
-        sweep_ladder.write ? sweep_ladder.write_level :
-        uncross_ladder.write ? uncross_ladder.write_level : cancel_ladder.write_level;
-    main_ladder.write_entry = own_ladder.write ? own_ladder.write_entry :
-        sweep_ladder.write ? sweep_ladder.write_entry :
-        uncross_ladder.write ? uncross_ladder.write_entry : cancel_ladder.write_entry;
+    main_ladder.write_instr = sweep_ladder.write ? sweep_ladder.write_instr :
+        uncross_ladder.write ? uncross_ladder.write_instr :
+        cancel_ladder.write ? cancel_ladder.write_instr : own_ladder.write_instr;
+    main_ladder.write_side = sweep_ladder.write ? sweep_ladder.write_side :
+        uncross_ladder.write ? uncross_ladder.write_side :
+        cancel_ladder.write ? cancel_ladder.write_side : own_ladder.write_side;
+    main_ladder.write_level = sweep_ladder.write ? sweep_ladder.write_level :
+        uncross_ladder.write ? uncross_ladder.write_level :
+        cancel_ladder.write ? cancel_ladder.write_level : own_ladder.write_level;
+    main_ladder.write_entry = sweep_ladder.write ? sweep_ladder.write_entry :
+        uncross_ladder.write ? uncross_ladder.write_entry :
+        cancel_ladder.write ? cancel_ladder.write_entry : own_ladder.write_entry;
 
     main_ladder.quad_read = sweep_ladder.quad_read || uncross_ladder.quad_read;
     main_ladder.quad_mask = uncross_owns ? uncross_ladder.quad_mask : sweep_ladder.quad_mask;
@@ -250,18 +260,18 @@ module hsm_lane_book_mux
 
     main_ladder.best_write = own_ladder.best_write || sweep_ladder.best_write ||
         cancel_ladder.best_write || uncross_ladder.best_write;
-    main_ladder.best_write_instr = own_ladder.best_write ? own_ladder.best_write_instr :
-        sweep_ladder.best_write ? sweep_ladder.best_write_instr :
+    main_ladder.best_write_instr = sweep_ladder.best_write ? sweep_ladder.best_write_instr :
         uncross_ladder.best_write ? uncross_ladder.best_write_instr :
-        cancel_ladder.best_write_instr;
-    main_ladder.best_write_side = own_ladder.best_write ? own_ladder.best_write_side :
-        sweep_ladder.best_write ? sweep_ladder.best_write_side :
+        cancel_ladder.best_write ? cancel_ladder.best_write_instr :
+        own_ladder.best_write_instr;
+    main_ladder.best_write_side = sweep_ladder.best_write ? sweep_ladder.best_write_side :
         uncross_ladder.best_write ? uncross_ladder.best_write_side :
-        cancel_ladder.best_write_side;
-    main_ladder.best_write_value = own_ladder.best_write ? own_ladder.best_write_value :
-        sweep_ladder.best_write ? sweep_ladder.best_write_value :
+        cancel_ladder.best_write ? cancel_ladder.best_write_side :
+        own_ladder.best_write_side;
+    main_ladder.best_write_value = sweep_ladder.best_write ? sweep_ladder.best_write_value :
         uncross_ladder.best_write ? uncross_ladder.best_write_value :
-        cancel_ladder.best_write_value;
+        cancel_ladder.best_write ? cancel_ladder.best_write_value :
+        own_ladder.best_write_value;
 
     main_ladder.best_instr = cancel_owns ? cancel_ladder.best_instr :
         uncross_owns ? uncross_ladder.best_instr : own_ladder.best_instr;

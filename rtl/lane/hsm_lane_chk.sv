@@ -30,6 +30,7 @@ module hsm_lane_chk
     input logic [4:0] record_writes,
     input logic [5:0] level_reads,
     input logic [4:0] level_writes,
+    input logic [3:0] best_writes,
     input logic row_write_meets,
     input logic row_write_own_level,
     input logic best_lookup,
@@ -90,6 +91,10 @@ module hsm_lane_chk
   a_one_level_write :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(level_writes))
   else $error("two level writes in one cycle");
+
+  a_one_best_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(best_writes))
+  else $error("two best-price writes in one cycle");
 
   a_row_write :
   assert property (@(posedge clk) disable iff (!rst_n) row_write_meets |-> row_write_own_level)

@@ -71,8 +71,12 @@ module hsm_order_store
   // Slot valid flags
   // ==========================================================================
 
-  // The row read forwards a flag changed in the same cycle. The bit is
-  // picked from the held row in the next cycle.
+  // Flag changes are posted for one cycle, so the late requests reach only
+  // the pending registers and every row enable is decoded from flops. The
+  // rows are read with the pending change applied, from the same logic that
+  // forms the row writes. The flag read also sees a change requested in its
+  // own cycle. The bit is picked from the held row in the next cycle.
+  logic [VALID_ROW_W-1:0] flag_rows   [VALID_ROWS];
   logic [VALID_ROW_W-1:0] valid_rows  [VALID_ROWS];
   logic [VALID_ROW_W-1:0] valid_row_q;
   logic [      BIT_W-1:0] valid_bit_q;
@@ -80,16 +84,53 @@ module hsm_order_store
 
   assign read_row = ROW_W'(port.flag_slot >> BIT_W);
 
+  // Pending change
+  logic              pend_set;
+  logic              pend_clear;
+  logic [SLOT_W-1:0] pend_set_slot;
+  logic [SLOT_W-1:0] pend_clear_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_set   <= 1'b0;
+      pend_clear <= 1'b0;
+    end else begin
+      if (pend_set != port.valid_set) begin
+        pend_set <= port.valid_set;
+      end
+      if (pend_clear != port.valid_clear) begin
+        pend_clear <= port.valid_clear;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (port.valid_set) begin
+      pend_set_slot <= port.valid_set_slot;
+    end
+    if (port.valid_clear) begin
+      pend_clear_slot <= port.valid_clear_slot;
+    end
+  end
+
   logic [      ROW_W-1:0] set_row;
   logic [      ROW_W-1:0] clear_row;
   logic [VALID_ROW_W-1:0] set_mask;
   logic [VALID_ROW_W-1:0] clear_mask;
+  logic [      ROW_W-1:0] new_set_row;
+  logic [      ROW_W-1:0] new_clear_row;
+  logic [VALID_ROW_W-1:0] new_set_mask;
+  logic [VALID_ROW_W-1:0] new_clear_mask;
   logic [VALID_ROW_W-1:0] read_row_word;
 
-  assign set_row    = ROW_W'(port.valid_set_slot >> BIT_W);
-  assign clear_row  = ROW_W'(port.valid_clear_slot >> BIT_W);
-  assign set_mask   = VALID_ROW_W'(1) << port.valid_set_slot[BIT_W-1:0];
-  assign clear_mask = VALID_ROW_W'(1) << port.valid_clear_slot[BIT_W-1:0];
+  assign set_row        = ROW_W'(pend_set_slot >> BIT_W);
+  assign clear_row      = ROW_W'(pend_clear_slot >> BIT_W);
+  assign set_mask       = VALID_ROW_W'(1) << pend_set_slot[BIT_W-1:0];
+  assign clear_mask     = VALID_ROW_W'(1) << pend_clear_slot[BIT_W-1:0];
+  assign new_set_row    = ROW_W'(port.valid_set_slot >> BIT_W);
+  assign new_clear_row  = ROW_W'(port.valid_clear_slot >> BIT_W);
+  assign new_set_mask   = VALID_ROW_W'(1) << port.valid_set_slot[BIT_W-1:0];
+  assign new_clear_mask = VALID_ROW_W'(1) << port.valid_clear_slot[BIT_W-1:0];
 
   // A changed row is written whole under one row enable, so synthesis
   // gates the clock of each row. An enable for each flag gets no gate and
@@ -99,26 +140,27 @@ module hsm_order_store
     logic set_here;
     logic clear_here;
 
-    assign set_here   = port.valid_set && (set_row == ROW_W'(r));
-    assign clear_here = port.valid_clear && (clear_row == ROW_W'(r));
+    assign set_here = pend_set && (set_row == ROW_W'(r));
+    assign clear_here = pend_clear && (clear_row == ROW_W'(r));
+    assign valid_rows[r] = (flag_rows[r] | (set_here ? set_mask : '0))
+                         & ~(clear_here ? clear_mask : '0);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        valid_rows[r] <= '0;
+        flag_rows[r] <= '0;
       end else if (set_here || clear_here) begin
-        valid_rows[r] <= (valid_rows[r] | (set_here ? set_mask : '0))
-                       & ~(clear_here ? clear_mask : '0);
+        flag_rows[r] <= valid_rows[r];
       end
     end
   end
 
   always_comb begin
     read_row_word = valid_rows[read_row];
-    if (port.valid_set && (set_row == read_row)) begin
-      read_row_word = read_row_word | set_mask;
+    if (port.valid_set && (new_set_row == read_row)) begin
+      read_row_word = read_row_word | new_set_mask;
     end
-    if (port.valid_clear && (clear_row == read_row)) begin
-      read_row_word = read_row_word & ~clear_mask;
+    if (port.valid_clear && (new_clear_row == read_row)) begin
+      read_row_word = read_row_word & ~new_clear_mask;
     end
   end
 

@@ -153,6 +153,31 @@ module hsm_price_ladder
     end
   end
 
+  // The pending row is also held as two one-hot halves, zero when no write
+  // is pending, so each row enable is one AND of two flops. A compare of
+  // the full row index would load every index bit with all the rows.
+  localparam int ROW_LOW_W = ROW_INDEX_W / 2;
+  localparam int ROW_HIGH_W = ROW_INDEX_W - ROW_LOW_W;
+  localparam int ROW_LOW_COUNT = 1 << ROW_LOW_W;
+  localparam int ROW_HIGH_COUNT = 1 << ROW_HIGH_W;
+
+  logic [ ROW_LOW_COUNT-1:0] pend_row_low;
+  logic [ROW_HIGH_COUNT-1:0] pend_row_high;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_row_high <= '0;
+    end else if (port.bit_write || pend_valid) begin
+      pend_row_high <= port.bit_write ? ROW_HIGH_COUNT'(1) << bit_row[ROW_INDEX_W-1:ROW_LOW_W] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (port.bit_write) begin
+      pend_row_low <= ROW_LOW_COUNT'(1) << bit_row[ROW_LOW_W-1:0];
+    end
+  end
+
   // One register a row behind its own clock gate. Synthesis turns the bit
   // write into an enable per bit and leaves such enables without a gate, so
   // the gate is placed here. It is open in reset for the synchronous reset.
@@ -161,7 +186,7 @@ module hsm_price_ladder
     logic                  row_clk;
     logic [NUM_LEVELS-1:0] row_bits;
 
-    assign row_write = pend_valid && (pend_row == ROW_INDEX_W'(r));
+    assign row_write = pend_row_high[r/ROW_LOW_COUNT] && pend_row_low[r%ROW_LOW_COUNT];
 
     hsm_clock_gate u_clock_gate (
         .clk      (clk),

@@ -321,6 +321,77 @@ module tb_order_store_core #(
       end
     end
 
+    // Flag changes in every cycle on a few rows, each row scanned and each
+    // flag read right behind its change. A scan sees the changes of earlier
+    // cycles, a flag read also those of its own cycle.
+    begin
+      int unsigned span = (SLOTS < 256) ? SLOTS : 256;
+      int unsigned last_slot = 0;
+      bit behind_pending = 0;
+      int unsigned scan_base_q = 0;
+      int unsigned flag_slot_q = 0;
+      bit scan_expect[SCAN_ROW_W];
+      bit flag_expect = 0;
+      int behind_checked = 0;
+
+      for (int step = 0; step < 4000; step++) begin
+        int unsigned set_slot = $urandom_range(span - 1);
+        int unsigned clear_slot = $urandom_range(span - 1);
+        bit do_set = $urandom_range(1);
+        bit do_clear = $urandom_range(2) == 0 && !(do_set && clear_slot == set_slot);
+
+        // Results of the previous step
+        if (behind_pending) begin
+          for (int i = 0; i < SCAN_ROW_W && scan_base_q + i < SLOTS; i++) begin
+            if (port.scan_bits[i] !== scan_expect[i]) begin
+              $error("scan behind a change: slot %0d is %0d", scan_base_q + i, port.scan_bits[i]);
+              errors++;
+            end
+          end
+          if (port.read_valid !== flag_expect) begin
+            $error("flag read behind a change: slot %0d is %0d", flag_slot_q, port.read_valid);
+            errors++;
+          end
+          behind_checked++;
+        end
+
+        // Scan of the last changed row, before this step's change
+        scan_base_q = (last_slot / SCAN_ROW_W) * SCAN_ROW_W;
+        for (int i = 0; i < SCAN_ROW_W; i++) begin
+          scan_expect[i] = (scan_base_q + i < SLOTS) ? valid_flag[scan_base_q+i] : 1'b0;
+        end
+        port.scan_read <= 1'b1;
+        port.scan_row <= (SLOT_W - SCAN_BITS_W)'(last_slot / SCAN_ROW_W);
+
+        port.valid_set <= do_set;
+        port.valid_set_slot <= SLOT_W'(set_slot);
+        port.valid_clear <= do_clear;
+        port.valid_clear_slot <= SLOT_W'(clear_slot);
+        if (do_set) valid_flag[set_slot] = 1;
+        if (do_clear) valid_flag[clear_slot] = 0;
+
+        // Flag read of the last changed slot or of one changed now
+        flag_slot_q = $urandom_range(1) ? last_slot : (do_clear ? clear_slot : set_slot);
+        flag_expect = valid_flag[flag_slot_q];
+        port.flag_read <= 1'b1;
+        port.flag_slot <= SLOT_W'(flag_slot_q);
+
+        if (do_set || do_clear) last_slot = do_set ? set_slot : clear_slot;
+        behind_pending = 1;
+        @(negedge clk);
+      end
+
+      port.scan_read   <= 1'b0;
+      port.flag_read   <= 1'b0;
+      port.valid_set   <= 1'b0;
+      port.valid_clear <= 1'b0;
+      if (behind_checked < 3000) begin
+        $error("only %0d scans and flag reads behind a change checked", behind_checked);
+        errors++;
+      end
+      $display("%0d scans and flag reads checked right behind a flag change", behind_checked);
+    end
+
     $display("%0d allocations, %0d reads and %0d quad reads checked, %0d freed slots queued",
              allocations, reads_checked, quads_checked, free_model.size());
     $display("occupancy checked in %0d cycles, at most %0d of %0d slots, %0d cycles took and freed",
