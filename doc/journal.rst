@@ -270,6 +270,40 @@ Above about 90 cycles the rate is close to 128 / (latency + 38) records per
 cycle. By this estimate one record every two cycles holds up to a latency of
 about 210 cycles.
 
+Timing
+======
+
+The records left to the end of the current group and the test that the
+pending records fill them are held in registers. They step with each
+accepted record and each formation, so the formation decision starts from
+flops and both room tests run beside it. A full group always ends at the
+group boundary and a flush always ends short of it, so the same test tells
+whether the formed pointer moves to the next group, and the pending count
+after a formation is prepared for both cases before the decision settles.
+
+``make synth`` builds the writer alone at full size, at the slow corner
+and 600 MHz before layout, with 30 percent of the period for each port.
+The following table gives the result.
+
+.. table:: Synthesis at full size (``make synth``)
+
+   ====================== ==================================================
+   Item                   Value
+   ====================== ==================================================
+   Cells                  6,185
+   Registers              1,516
+   Worst setup slack      +121 ps before repair, into the precomputed upper
+                          half of the committed pointer
+   Layout estimate        +168 ps, from the ring size into the consumer
+                          limit sum
+   ====================== ==================================================
+
+In the whole engine at the one-lane size, as ``make pnr`` synthesizes it,
+the writer meets the clock by 65 ps before repair. With the group state
+formed from the formed pointer in the same cycle it missed by 34 ps, on the
+path from the formed pointer through the formation decision into the burst
+table.
+
 Verification
 ============
 

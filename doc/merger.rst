@@ -465,24 +465,29 @@ following table gives the result of that run.
    ====================== ==================================================
    Item                   Value
    ====================== ==================================================
-   Cells                  109,538
-   Registers              26,291
-   Worst setup slack      -68 ps before repair, -49 ps in the layout
-                          estimate, from the report queue count through
-                          the beat push into the wrap of the report
-                          channel counter (``hsm_count64``)
+   Cells                  110,166
+   Registers              26,298
+   Worst setup slack      +106 ps before repair, from the count of the
+                          market-data queue into the low half of the
+                          market-data channel counter (``hsm_count64``)
+   Layout estimate        +83 ps, from the pending set through the pair
+                          decision into the second output register of an
+                          event FIFO
    RAM macros             4 register files of 128 x 64 (order FIFO)
    ====================== ==================================================
 
-The miss comes from ``hsm_count64``, whose wrap is now taken from the carry
-of its 32-bit low half, so the late step of the counter runs through that
-carry. With the earlier counter, which formed the wrap from the low half
-alone, the same build met the clock with +49 ps (+89 ps in the estimate).
-The event FIFOs hold their two oldest entries in output registers, so the
-drain selector starts from flops. The order FIFO keeps its count in a
-register whose steps are formed ahead of the pop. The longest paths of the
-merger itself run from the pending set through the pair decision into the
-order FIFO.
+The two-wide FIFO (``hsm_out_merger_fifo``) loads its output registers on
+compares of the registered count against each fill level, and the pushes
+and pops of the cycle only select among those results. A compare on the
+next count would put its adder after the pair decision and on the enable
+of every output register bit. The whole engine at the one-lane size, as
+``make pnr`` synthesizes it, had its worst merger path 105 ps short of the
+clock before repair with the compare on the next count, into the second
+output register of the report queue, and meets it by 89 ps with the
+compares on the registered count. The event FIFOs hold their two oldest
+entries in output registers, so the drain selector starts from flops. The
+order FIFO keeps its count in a register whose steps are formed ahead of
+the pop.
 
 Most registers are the five event FIFOs (19,520 bits and two output
 registers of 244 bits each). They stay in flops

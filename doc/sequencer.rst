@@ -142,9 +142,10 @@ Output              Meaning
 ==================  ===========================================================
 cfg.next_seq        Sequence number of the next release
 cfg.seq_idle        No port head is waiting and the output register is empty
-stat.released       Strobe per release
-stat.late           Strobe per late release (never for an injected message)
-stat.late_port      Port of the release, valid with stat.late
+stat.released       Strobe one cycle after each release
+stat.late           Strobe one cycle after each late release (never for an
+                    injected message)
+stat.late_port      Port of that release, valid with stat.late
 stat.stall_journal  Output valid and journal_ready low, per cycle
 stat.stall_router   Output valid and router_ready low, per cycle
 ==================  ===========================================================
@@ -172,7 +173,9 @@ logic of the port. The sequence number steps in 16-bit pieces (section 7),
 and only the leaf level of the horizon tree takes the rest enable in the
 same cycle, so that net reaches eight nodes and not fifteen. The matrix and
 the per-head flags share one enable (any head visible), so they rest
-behind one clock gate while no head waits.
+behind one clock gate while no head waits. The counter strobes come from
+the release register and the output register, one cycle after the
+release, so no path runs from the port handshakes into the register block.
 
 ``make synth`` builds the unit alone at 600 MHz in the ASAP7 slow corner
 (RVT cells, ideal clock, 30 percent of the period for each input and

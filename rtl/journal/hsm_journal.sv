@@ -64,6 +64,8 @@ module hsm_journal
   logic                                accept;
   logic         [         COUNT_W-1:0] occupancy;
   logic         [         COUNT_W-1:0] pending;
+  logic         [         COUNT_W-1:0] pending_step;
+  logic         [         COUNT_W-1:0] pending_rest;
   logic         [        BUFFER_W-1:0] write_ptr;
   logic         [          IDLE_W-1:0] idle_count;
   logic         [          IDLE_W-1:0] idle_next;
@@ -79,11 +81,16 @@ module hsm_journal
   logic         [          HALF_W-1:0] formed_high_next;
   logic         [         GROUP_W-1:0] group_offset;
   logic         [           LEN_W-1:0] group_left;
+  logic         [           LEN_W-1:0] group_left_next;
+  logic         [           LEN_W-1:0] left_after_flush;
   logic                                group_full;
+  logic                                group_full_next;
+  logic                                group_room;
+  logic                                pending_room;
   logic                                flush_due;
   logic         [           LEN_W-1:0] form_len;
   logic                                form;
-  logic         [           LEN_W-1:0] offset_sum;
+  logic         [         GROUP_W-1:0] offset_sum;
   logic                                group_done;
   logic                                page_cross;
 
@@ -247,11 +254,22 @@ module hsm_journal
     end
   end
 
+  // A flush takes every pending record and a full group takes group_left,
+  // so both counts after a formation are ready before form settles
+  assign pending_step = pending + COUNT_W'(accept);
+  assign pending_rest = pending - COUNT_W'(group_left) + COUNT_W'(accept);
+
   always_ff @(posedge gated_clk) begin
     if (!rst_n) begin
       pending <= '0;
     end else if (accept || form) begin
-      pending <= pending + COUNT_W'(accept) - (form ? COUNT_W'(form_len) : '0);
+      if (!form) begin
+        pending <= pending_step;
+      end else if (group_full) begin
+        pending <= pending_rest;
+      end else begin
+        pending <= COUNT_W'(accept);
+      end
     end
   end
 
@@ -291,20 +309,60 @@ module hsm_journal
   // A burst runs from the first unformed record to the end of its group,
   // or to the last buffered record when the idle flush is due.
   assign group_offset = formed[GROUP_W-1:0];
-  assign group_left = GROUP_LEN - LEN_W'(group_offset);
-  assign group_full = pending >= COUNT_W'(group_left);
   assign flush_due = (pending != '0) && idle_reached;
   assign form_len = group_full ? group_left : LEN_W'(pending);
+
+  // Both room tests run beside the group test, which only selects one
+  assign group_room = ROOM_W'(group_left) <= room;
+  assign pending_room = ROOM_W'(pending) <= room;
 
   assign form = (group_full || flush_due)
              && (entry_count != TABLE_FULL)
              && page_valid
              && room_valid
-             && (ROOM_W'(form_len) <= room);
+             && (group_full ? group_room : pending_room);
 
-  assign offset_sum = LEN_W'(group_offset) + form_len;
-  assign group_done = offset_sum[GROUP_W];
+  // A full group ends exactly at the group boundary and a flush ends short
+  // of it, so group_full alone tells whether a burst closes its group. That
+  // keeps the offset adder off the enables of the formed pointer.
+  assign offset_sum = group_offset + GROUP_W'(form_len);
+  assign group_done = group_full;
   assign page_cross = group_done && (&formed[PAGE_RECORDS_W-1:GROUP_W]);
+
+  // Group state
+  // group_left is the room up to the end of the current group and
+  // group_full is pending >= group_left. Both step with pending and formed,
+  // so form starts from registers.
+  assign left_after_flush = group_left - LEN_W'(pending);
+
+  always_comb begin
+    if (!form) begin
+      group_left_next = group_left;
+      group_full_next = pending_step >= COUNT_W'(group_left);
+    end else if (group_full) begin
+      group_left_next = GROUP_LEN;
+      group_full_next = pending_rest >= COUNT_W'(GROUP_LEN);
+    end else begin
+      group_left_next = left_after_flush;
+      group_full_next = accept && (left_after_flush == LEN_W'(1));
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      group_left <= GROUP_LEN;
+    end else if (form) begin
+      group_left <= group_left_next;
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      group_full <= 1'b0;
+    end else if (accept || form) begin
+      group_full <= group_full_next;
+    end
+  end
 
   // Formed pointer
   assign formed_wrap = group_done && (&formed[HALF_W-1:GROUP_W]);
@@ -318,7 +376,7 @@ module hsm_journal
       end else if (group_done) begin
         formed[HALF_W-1:0] <= {formed[HALF_W-1:GROUP_W] + 1'b1, {GROUP_W{1'b0}}};
       end else begin
-        formed[GROUP_W-1:0] <= offset_sum[GROUP_W-1:0];
+        formed[GROUP_W-1:0] <= offset_sum;
       end
     end
   end

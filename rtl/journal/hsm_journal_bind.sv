@@ -29,6 +29,9 @@ bind hsm_journal hsm_journal_chk u_chk (
     .form         (form),
     .form_len     (form_len),
     .formed       (formed),
+    .pending      (pending),
+    .group_left   (group_left),
+    .group_full   (group_full),
     .consumer     (cfg.jrn_consumer),
     .ring_records (ring_records)
 );

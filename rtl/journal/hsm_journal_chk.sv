@@ -31,6 +31,9 @@ module hsm_journal_chk
     input logic                  form,
     input logic [           4:0] form_len,
     input logic [     SEQ_W-1:0] formed,
+    input logic [           7:0] pending,
+    input logic [           4:0] group_left,
+    input logic                  group_full,
     input logic [     SEQ_W-1:0] consumer,
     input logic [     SEQ_W-1:0] ring_records
 );
@@ -125,6 +128,26 @@ module hsm_journal_chk
   end
 
   assign commit_step = committed - committed_prev;
+
+  // Formed pointer one formation later
+  logic             form_prev;
+  logic [SEQ_W-1:0] formed_expect;
+  logic [      4:0] group_offset;
+  logic [      8:0] group_end;
+
+  assign group_offset = 5'(formed[$clog2(JRN_BURST_BEATS)-1:0]);
+  assign group_end    = 9'(group_offset) + 9'(form_len);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      form_prev <= 1'b0;
+    end else begin
+      form_prev <= form;
+      if (form) begin
+        formed_expect <= formed + SEQ_W'(form_len);
+      end
+    end
+  end
 
   always_comb begin
     commit_covered = 1'b1;
@@ -223,6 +246,26 @@ module hsm_journal_chk
   a_no_new_burst_in_error :
   assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> !error)
   else $error("new burst issued while an error is pending");
+
+  a_formed_step :
+  assert property (@(posedge clk) disable iff (!rst_n) form_prev |-> formed == formed_expect)
+  else $error("formed pointer %0d after a formation, %0d expected", formed, formed_expect);
+
+  a_group_end :
+  assert property (@(posedge clk) disable iff (!rst_n) form |-> group_end <= GROUP_BEATS)
+  else $error("burst of %0d records ends at %0d, past its group", form_len, group_end);
+
+  a_group_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_left == 5'(JRN_BURST_BEATS) - group_offset && group_full == (pending >= 8'(group_left)))
+  else
+    $error(
+        "group left %0d full %0d at offset %0d with %0d pending",
+        group_left,
+        group_full,
+        group_offset,
+        pending
+    );
 
   a_consumer_limit :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -44,6 +44,9 @@ module hsm_out_merger_fifo #(
   logic [  WIDTH-1:0] third;
   logic [  WIDTH-1:0] fourth;
   logic [  WIDTH-1:0] place       [    4];
+  logic [        3:0] fill_above;
+  logic               keep_first;
+  logic               keep_second;
   logic               load_first;
   logic               load_second;
 
@@ -109,8 +112,23 @@ module hsm_out_merger_fifo #(
     place[3] = (count > COUNT_W'(3)) ? fourth : (count == COUNT_W'(3)) ? in_first : in_second;
   end
 
-  assign load_first  = (count_next != '0) && (pop_first || (count == '0));
-  assign load_second = (count_next > COUNT_W'(1)) && (pop_first || (count <= COUNT_W'(1)));
+  // The loads compare the registered count against each fill level, and
+  // the late pushes and pops only pick among the results. A compare on
+  // count_next would put its adder on the enable of both registers. A
+  // second push or pop always comes with the first, as the checker asserts.
+  for (genvar k = 0; k < 4; k++) begin : g_fill
+    if (k == 0) begin : g_bottom
+      assign fill_above[k] = (count > COUNT_W'(k)) || (push_first && (count == COUNT_W'(k)));
+    end else begin : g_upper
+      assign fill_above[k] = (count > COUNT_W'(k)) || (push_first && (count == COUNT_W'(k)))
+                          || (push_second && (count == COUNT_W'(k - 1)));
+    end
+  end
+
+  assign keep_first  = pop_second ? fill_above[2] : pop_first ? fill_above[1] : fill_above[0];
+  assign keep_second = pop_second ? fill_above[3] : pop_first ? fill_above[2] : fill_above[1];
+  assign load_first  = keep_first && (pop_first || (count == '0));
+  assign load_second = keep_second && (pop_first || (count <= COUNT_W'(1)));
 
   always_ff @(posedge clk) begin
     if (load_first) begin

@@ -432,9 +432,11 @@ module hsm_sequencer
   assign cfg.next_seq       = seq;
   assign cfg.seq_idle       = !out.valid && !(|head_valid);
 
-  assign stat.released      = release_now;
-  assign stat.late          = release_now && late;
-  assign stat.late_port     = winner;
+  // Release strobes come from the output register, one cycle after the
+  // release, so no path runs from the port handshakes to the counters
+  assign stat.released      = popped_q;
+  assign stat.late          = popped_q && out_data.msg.late;
+  assign stat.late_port     = out_data.port;
   assign stat.stall_journal = out.valid && !out.journal_ready;
   assign stat.stall_router  = out.valid && !out.router_ready;
 

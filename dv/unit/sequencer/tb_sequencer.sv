@@ -312,13 +312,17 @@ module tb_sequencer;
   end
 
   // Counter strobes
-  int stat_released;
-  int stat_late;
+  // A strobe follows its release by one cycle, so the strobe of a release
+  // just before a reset shows in the first reset cycle and still counts.
+  int   stat_released;
+  int   stat_late;
+  logic rst_n_q = 1'b0;
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n || rst_n_q) begin
       stat_released += int'(stat.released);
       stat_late += int'(stat.late);
     end
+    rst_n_q <= rst_n;
   end
 
   // ==========================================================================
