@@ -37,7 +37,7 @@ PNR_CONFIG  := syn/config.mk
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_ROWS  := $(shell tail -n +2 $(MUTANT_TABLE) 2>/dev/null | grep -c . || true)
 
-.PHONY: ci check-tools versions lint elab test test-long mutants synth pnr clean \
+.PHONY: ci check-tools versions lint elab test test-long mutants synth pnr-synth pnr clean \
         $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
 # ----------------------------------------------------------------------------
@@ -125,9 +125,14 @@ synth:
 	done
 	$(PYTHON) tools/synth_table.py $(BUILD)/synth $(SYNTH_UNITS) | tee $(BUILD)/synth/units.txt
 
-pnr:
+# make pnr-synth stops after the synthesis of the one-lane build
+pnr-synth:
 	rm -rf $(BUILD)/pnr && mkdir -p $(BUILD)/pnr/synth
 	$(call SYNTH_CMD,$(TOP),$(RTL_LIST),$(PARAMS_pnr),$(MACRO_MODULES),$(SDC),$(BUILD)/pnr/synth,$(UNIT_PATHS))
+	$(PYTHON) tools/synth_table.py $(BUILD)/pnr synth:1
+	cat $(BUILD)/pnr/synth/units.txt
+
+pnr: pnr-synth
 	$(call PNR_CMD,$(PNR_CONFIG),$(BUILD)/pnr)
 
 # ----------------------------------------------------------------------------
