@@ -445,7 +445,7 @@ is enabled, because the enable rises in the first cycle.
 Implementation
 ==============
 
-The unit was synthesized by ``make synth BUILD=build/window_read
+The unit was synthesized by ``make synth
 SYNTH_UNITS='hsm_csr:1 hsm_ingress:16'`` at full size, with the port
 budgets of ``syn/hsm_unit.sdc`` and the 1,667 ps clock. The following table
 gives one instance. The slack before repair takes wires by fan-out alone,
@@ -477,7 +477,7 @@ straight back, missed by 21 ps before repair in its 64-bit compare, sum and
 select, and the one-lane build of ``make pnr`` missed by 102 ps there.
 
 The unit budgets split the paths that leave the unit, so they were also
-checked in the synthesis step of ``make pnr BUILD=build/window_read`` (one
+checked in ``make pnr-synth`` (one
 lane, ``syn/hsm.sdc``).
 There the worst path into the session window registers of the register
 block (``sess_data_q``) ran from the pick of the throttle through the
@@ -488,10 +488,8 @@ build missed by 63 ps from the decode stage through the session flag
 lookup, the grant and the flag write enables, which the grant rule of
 section 6.2 removes, and then by 10 ps from the pick to the kill target,
 whose enable now leaves out the verdict. After the three changes the worst
-ingress path, from the pick to the kill mark, meets with 17 ps to spare
-before repair, and the build, with the other units as they stood then, had
-no failing path. Layout has not been run
-on the unit.
+ingress path there, from the pick to the kill mark, meets with 17 ps to
+spare before repair. The README gives the figures of the whole build.
 
 Verification
 ============

@@ -277,7 +277,7 @@ of the top-level random matching test on one and four lanes, with ACTIVITY
 cleared to a random value and set again 60 times during 3,000 messages,
 passed its scoreboard.
 
-The block was synthesized by ``make synth BUILD=build/window_read
+The block was synthesized by ``make synth
 SYNTH_UNITS='hsm_csr:1 hsm_ingress:16'`` (slow corner, ``syn/hsm_unit.sdc``,
 1,667 ps clock). The following table gives the result.
 
@@ -303,7 +303,7 @@ and met the layout estimate by 4 ps. It had 45,422 cells and 9,462
 registers.
 
 The unit budgets split the session window read between the ports and this
-block. In the synthesis step of ``make pnr BUILD=build/window_read`` (one
+block. In ``make pnr-synth`` (one
 lane, ``syn/hsm.sdc``) the worst path into ``sess_data_q`` ran from the
 throttle of a port through its read data and met the clock by only 29 ps
 before repair. Each port now registers its read data, and the worst path
