@@ -514,10 +514,11 @@ The following table gives the result of ``make activity``.
    ======================================== ========= =====================
    Quantity                                 Target    Measured
    ======================================== ========= =====================
-   Flops clocked a cycle, mean              under 5%  1.64% of 142,086
-   Flops clocked a cycle, worst cycle       none      1.67%
-   Flops clocked in every cycle             none      2,238
-   Of these, in the router                  none      1,049
+   Flops clocked a cycle, mean              under 5%  1.44% of 146,420
+   Flops clocked a cycle, worst cycle       none      1.46%
+   Flops clocked in every cycle             none      2,006
+   Of these, in the ingress throttles       none      980
+   Of these, in the router                  none      31
    RAM macro enables                        0         0 of 340 macros
    RAM wrapper accesses (RTL run)           0         0
    ======================================== ========= =====================
@@ -570,6 +571,5 @@ lanes. The following table gives the runs made so far.
    long_auction_random_s5   190,061  3,241     1,704      5,178    280,390 225,575
    ======================== ======== ========= ========== ======== ======= =======
 
-All five passed. They ran before the change to the router walk that
-``top_auction_walk_gaps`` checks, and the four-lane run ``s5`` was run again
-after it and passed.
+All five pass, with the counts above, on the RTL as committed here, as do
+the other seven runs of ``make test-long``.
