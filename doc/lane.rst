@@ -663,6 +663,13 @@ accesses. Once slots come from the free-slot queue, every fifth add reads
 a word back, so the add target is missed by 0.20 on average and by one
 access at worst.
 
+The miss is accepted as a design decision. Meeting the worst case would
+need a free-slot queue without RAM, which holds the 8-bit generation of
+every free slot in flops (262,144 flops a lane at full size). The leakage
+and clock load of those flops cost more power than the fifth of an access
+a command that the RAM queue adds. The target counts every lane RAM, so
+the miss stays listed among the known issues with the figures above.
+
 The top-level test ``top_hot_instrument`` sends every message to one
 instrument with all ports backlogged and no backpressure, and logs the
 cycle in which the lane takes each command. The following table gives the
