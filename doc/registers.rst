@@ -9,7 +9,9 @@ The register block (``hsm_csr``) is an APB4 completer with 32-bit
 registers at 12-bit byte addresses. It holds the settings of every unit,
 gives indirect windows into the 16 session tables and the instrument table,
 and counts engine events in 64-bit counters. The register header
-``sw/hsm_regs.h`` gives every offset, field mask and reset value below.
+``sw/hsm_regs.h`` gives every offset, field mask and reset value below. The
+table windows are placed in ``hsm_csr_tables`` and the counters in
+``hsm_csr_counters``, both inside ``hsm_csr``.
 
 A write below 0x200 is decoded in its setup phase, takes effect at the end
 of that cycle and completes in the first access cycle. Each register

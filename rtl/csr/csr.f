@@ -1,1 +1,3 @@
+rtl/csr/hsm_csr_counters.sv
+rtl/csr/hsm_csr_tables.sv
 rtl/csr/hsm_csr.sv

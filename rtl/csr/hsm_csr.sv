@@ -73,8 +73,6 @@ module hsm_csr
   localparam int PAIR_COUNTER = 2;
 
   localparam int SESS_WORDS = SESSION_ENTRY_W / APB_DATA_W;
-  localparam int SESS_TABLE_W = SESSION_ENTRY_W + $bits(session_flags_t);
-  localparam int INSTR_TABLE_W = INSTR_ENTRY_W + 1;
   localparam int JRN_BASE_LO_W = APB_DATA_W - 12;
   localparam int JRN_BASE_HI_W = AXI_ADDR_W - APB_DATA_W;
   localparam int INFO_W = 13;
@@ -82,14 +80,8 @@ module hsm_csr
 
   // Port and lane counter groups at 0x200 and above
   localparam int PORT_VALUES = 4;
-  localparam int LANE_COUNTERS = 4;
   localparam int LANE_VALUES = 6;
   localparam int LANE_ENTRIES = 8;
-  localparam int LANE_RESTING = 4;
-  localparam int LANE_FREE = 5;
-  localparam int PORT_EVENTS = NUM_PORTS * PORT_VALUES;
-  localparam int LANE_EVENTS = NUM_LANES * LANE_COUNTERS;
-  localparam int RESTING_W = $clog2(MAX_LANE_SLOTS + 1);
   localparam logic [APB_ADDR_W-1:0] ADDR_PORT_GROUP = 12'h200;
   localparam logic [APB_ADDR_W-1:0] ADDR_LANE_GROUP = 12'h400;
   localparam int PORT_STRIDE = 32;
@@ -145,27 +137,16 @@ module hsm_csr
   logic [       SESSION_W-1:0] sess_index_q;
   logic [      APB_DATA_W-1:0] sess_data_q       [  SESS_WORDS];
   logic [                 2:0] sess_flags_q;
-  logic                        sess_req_q;
-  logic                        sess_write_q;
-  logic [       NUM_PORTS-1:0] sess_req_port;
-  logic [       NUM_PORTS-1:0] sess_ack;
-  logic [    SESS_TABLE_W-1:0] sess_rdata        [   NUM_PORTS];
   logic                        sess_ack_any;
-  logic [    SESS_TABLE_W-1:0] sess_wdata;
+  logic [      SESS_WORDS-1:0] sess_data_write;
   logic [         INSTR_W-1:0] instr_index_q;
   logic [         PRICE_W-1:0] instr_base_q;
   logic [         PRICE_W-1:0] instr_ref_q;
   logic [          INFO_W-1:0] instr_info_q;
-  logic                        instr_req_q;
-  logic                        instr_write_q;
-  logic [   INSTR_TABLE_W-1:0] instr_rdata;
+  logic                        instr_ack;
 
   // Counters and latched halves
-  logic [    NUM_COUNTERS-1:0] count_event;
-  logic [    NUM_COUNTERS-1:0] count_event_q;
-  logic                        event_any;
-  logic [      APB_DATA_W-1:0] count_lo          [NUM_COUNTERS];
-  logic [      APB_DATA_W-1:0] count_hi          [NUM_COUNTERS];
+  logic [                63:0] count_value       [NUM_COUNTERS];
   logic                        low_read;
   logic [      APB_DATA_W-1:0] hi_latch_q;
   logic [      APB_ADDR_W-4:0] latch_pair_q;
@@ -174,10 +155,6 @@ module hsm_csr
   // Port and lane counter groups
   logic [                63:0] port_value        [   NUM_PORTS] [ PORT_VALUES];
   logic [                63:0] lane_value        [   MAX_LANES] [LANE_ENTRIES];
-  logic [     PORT_EVENTS-1:0] port_event;
-  logic [     PORT_EVENTS-1:0] port_event_q;
-  logic [     LANE_EVENTS-1:0] lane_event;
-  logic [     LANE_EVENTS-1:0] lane_event_q;
 
   // ==========================================================================
   // Transfer control
@@ -238,7 +215,7 @@ module hsm_csr
       end else if (stage_q) begin
         ready_q   <= 1'b1;
         pslverr_q <= !stage_mapped_q;
-      end else if (busy_q && (sess_ack_any || instr_table.ack)) begin
+      end else if (busy_q && (sess_ack_any || instr_ack)) begin
         ready_q   <= 1'b1;
         pslverr_q <= 1'b0;
       end else if (ready_q && apb.psel && apb.penable) begin
@@ -246,7 +223,7 @@ module hsm_csr
       end
       if (sess_start || instr_start || stage_start) begin
         busy_q <= 1'b1;
-      end else if (busy_q && (sess_ack_any || instr_table.ack || stage_q)) begin
+      end else if (busy_q && (sess_ack_any || instr_ack || stage_q)) begin
         busy_q <= 1'b0;
       end
     end
@@ -418,7 +395,7 @@ module hsm_csr
     source_value[PAIR_NEXT_SEQ] = cfg.next_seq;
     source_value[PAIR_JRN_COMMIT] = cfg.jrn_committed;
     for (int c = 0; c < NUM_COUNTERS; c++) begin
-      source_value[PAIR_COUNTER+c] = {count_hi[c], count_lo[c]};
+      source_value[PAIR_COUNTER+c] = count_value[c];
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int k = 0; k < PORT_VALUES; k++) begin
@@ -625,258 +602,65 @@ module hsm_csr
   assign cfg.md_enable         = activity_q[2];
 
   // ==========================================================================
-  // Session table window
+  // Table windows
   // ==========================================================================
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sess_index_q <= '0;
-    end else if (do_write && (apb.paddr == ADDR_SESS_INDEX)) begin
-      sess_index_q <= SESSION_W'(merged(APB_DATA_W'(sess_index_q)));
-    end
+  for (genvar w = 0; w < SESS_WORDS; w++) begin : g_sess_data_write
+    assign sess_data_write[w] = do_write && (apb.paddr == ADDR_SESS_DATA0 + APB_ADDR_W'(4 * w));
   end
 
-  for (genvar w = 0; w < SESS_WORDS; w++) begin : g_sess_word
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        sess_data_q[w] <= '0;
-      end else if (busy_q && sess_ack_any && !sess_write_q) begin
-        sess_data_q[w] <= sess_rdata[sess_index_q[SESSION_W-1:LOCAL_SESSION_W]][w*APB_DATA_W+:APB_DATA_W];
-      end else if (do_write && (apb.paddr == ADDR_SESS_DATA0 + APB_ADDR_W'(4 * w))) begin
-        sess_data_q[w] <= merged(sess_data_q[w]);
-      end
-    end
-  end
-
-  // The flags sit above the entry in table order {configured, enabled, killed}
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sess_flags_q <= '0;
-    end else if (busy_q && sess_ack_any && !sess_write_q) begin
-      sess_flags_q <= {
-        sess_rdata[sess_index_q[SESSION_W-1:LOCAL_SESSION_W]][SESSION_ENTRY_W],
-        sess_rdata[sess_index_q[SESSION_W-1:LOCAL_SESSION_W]][SESSION_ENTRY_W+1],
-        sess_rdata[sess_index_q[SESSION_W-1:LOCAL_SESSION_W]][SESSION_ENTRY_W+2]
-      };
-    end else if (do_write && (apb.paddr == ADDR_SESS_FLAGS)) begin
-      sess_flags_q <= 3'(merged(APB_DATA_W'(sess_flags_q)));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sess_req_q <= 1'b0;
-    end else if (sess_start) begin
-      sess_req_q <= 1'b1;
-    end else if (sess_ack_any) begin
-      sess_req_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sess_start) begin
-      sess_write_q <= command == CMD_WRITE;
-    end
-  end
-
-  assign sess_wdata = {
-    sess_flags_q[0],
-    sess_flags_q[1],
-    sess_flags_q[2],
-    sess_data_q[3],
-    sess_data_q[2],
-    sess_data_q[1],
-    sess_data_q[0]
-  };
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign sess_req_port[p] = sess_req_q &&
-        (sess_index_q[SESSION_W-1:LOCAL_SESSION_W] == PORT_W'(p));
-    assign session_tables[p].req = sess_req_port[p];
-    assign session_tables[p].write = sess_write_q;
-    assign session_tables[p].addr = sess_index_q[LOCAL_SESSION_W-1:0];
-    assign session_tables[p].wdata = sess_wdata;
-    assign sess_ack[p] = session_tables[p].ack && session_tables[p].req;
-    assign sess_rdata[p] = session_tables[p].rdata;
-  end
-
-  assign sess_ack_any = sess_req_q && (sess_ack != '0);
-
-  // ==========================================================================
-  // Instrument table window
-  // ==========================================================================
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      instr_index_q <= '0;
-      instr_base_q  <= '0;
-      instr_ref_q   <= '0;
-      instr_info_q  <= '0;
-    end else if (busy_q && instr_table.ack && !instr_write_q) begin
-      {instr_info_q[12], instr_info_q[11:10], instr_ref_q, instr_base_q, instr_info_q[9:2],
-       instr_info_q[1:0]} <= instr_rdata;
-    end else if (do_write) begin
-      case (apb.paddr)
-        ADDR_INSTR_INDEX: instr_index_q <= INSTR_W'(merged(APB_DATA_W'(instr_index_q)));
-        ADDR_INSTR_BASE: instr_base_q <= merged(instr_base_q);
-        ADDR_INSTR_REF: instr_ref_q <= merged(instr_ref_q);
-        ADDR_INSTR_INFO: instr_info_q <= INFO_W'(merged(APB_DATA_W'(instr_info_q)));
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      instr_req_q <= 1'b0;
-    end else if (instr_start) begin
-      instr_req_q <= 1'b1;
-    end else if (instr_table.ack) begin
-      instr_req_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (instr_start) begin
-      instr_write_q <= command == CMD_WRITE;
-    end
-  end
-
-  assign instr_rdata = instr_table.rdata;
-  assign instr_table.req = instr_req_q;
-  assign instr_table.write = instr_write_q;
-  assign instr_table.addr = instr_index_q;
-  assign instr_table.wdata = {
-    instr_info_q[12],
-    instr_info_q[11:10],
-    instr_ref_q,
-    instr_base_q,
-    instr_info_q[9:2],
-    instr_info_q[1:0]
-  };
+  hsm_csr_tables #(
+      .SESS_WORDS(SESS_WORDS),
+      .INFO_W    (INFO_W)
+  ) u_tables (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wdata            (apb.pwdata),
+      .write_mask       (write_mask),
+      .busy             (busy_q),
+      .command_write    (command == CMD_WRITE),
+      .sess_start       (sess_start),
+      .sess_index_write (do_write && (apb.paddr == ADDR_SESS_INDEX)),
+      .sess_data_write  (sess_data_write),
+      .sess_flags_write (do_write && (apb.paddr == ADDR_SESS_FLAGS)),
+      .instr_start      (instr_start),
+      .instr_index_write(do_write && (apb.paddr == ADDR_INSTR_INDEX)),
+      .instr_base_write (do_write && (apb.paddr == ADDR_INSTR_BASE)),
+      .instr_ref_write  (do_write && (apb.paddr == ADDR_INSTR_REF)),
+      .instr_info_write (do_write && (apb.paddr == ADDR_INSTR_INFO)),
+      .session_tables   (session_tables),
+      .instr_table      (instr_table),
+      .sess_ack_any     (sess_ack_any),
+      .instr_ack        (instr_ack),
+      .sess_index_q     (sess_index_q),
+      .sess_data_q      (sess_data_q),
+      .sess_flags_q     (sess_flags_q),
+      .instr_index_q    (instr_index_q),
+      .instr_base_q     (instr_base_q),
+      .instr_ref_q      (instr_ref_q),
+      .instr_info_q     (instr_info_q)
+  );
 
   // ==========================================================================
   // Counters
   // ==========================================================================
 
-  assign count_event = {
-    stat.md_update,
-    stat.fill,
-    stat.reject,
-    stat.report,
-    stat.stall_router,
-    stat.stall_journal,
-    stat.late,
-    stat.released
-  };
-
-  // Events are registered first, so every counter starts at a register.
-  // Every event register shares one enable and so one clock gate, which
-  // stays shut while no event is pending. One enable a bit gets no gate.
-  assign event_any = (count_event_q != '0) || (count_event != '0)
-                  || (port_event_q != '0) || (port_event != '0)
-                  || (lane_event_q != '0) || (lane_event != '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      count_event_q <= '0;
-      port_event_q  <= '0;
-      lane_event_q  <= '0;
-    end else if (event_any) begin
-      count_event_q <= count_event;
-      port_event_q  <= port_event;
-      lane_event_q  <= lane_event;
-    end
-  end
-
-  for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
-    hsm_count64 u_count (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .step (count_event_q[c]),
-        .value({count_hi[c], count_lo[c]})
-    );
-  end
-
-  // ==========================================================================
-  // Port counters
-  // ==========================================================================
-
-  // Accepted, rejected, throttled and late, in address order
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_count
-    assign port_event[p*PORT_VALUES+:PORT_VALUES] = {
-      stat.late && (stat.late_port == PORT_W'(p)),
-      stat.port_throttled[p],
-      stat.port_rejected[p],
-      stat.port_accepted[p]
-    };
-
-    for (genvar k = 0; k < PORT_VALUES; k++) begin : g_value
-      hsm_count64 u_count (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .step (port_event_q[p*PORT_VALUES+k]),
-          .value(port_value[p][k])
-      );
-    end
-  end
-
-  // ==========================================================================
-  // Lane counters
-  // ==========================================================================
-
-  // Adds, cancels, fills and uncrosses, then resting orders and free slots
-  for (genvar l = 0; l < MAX_LANES; l++) begin : g_lane_count
-    if (l < NUM_LANES) begin : g_present
-      logic [RESTING_W-1:0] resting_q;
-      logic [RESTING_W-1:0] free_q;
-
-      assign lane_event[l*LANE_COUNTERS+:LANE_COUNTERS] = {
-        stat.lane_uncross[l], stat.lane_fill[l], stat.lane_cancel[l], stat.lane_add[l]
-      };
-
-      for (genvar k = 0; k < LANE_COUNTERS; k++) begin : g_value
-        hsm_count64 u_count (
-            .clk  (clk),
-            .rst_n(rst_n),
-            .step (lane_event_q[l*LANE_COUNTERS+k]),
-            .value(lane_value[l][k])
-        );
-      end
-
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          resting_q <= '0;
-          free_q    <= RESTING_W'(LANE_SLOTS);
-        end else if (resting_q != stat.lane_resting[l]) begin
-          resting_q <= stat.lane_resting[l];
-          free_q    <= RESTING_W'(LANE_SLOTS) - stat.lane_resting[l];
-        end
-      end
-
-      assign lane_value[l][LANE_RESTING] = 64'(resting_q);
-      assign lane_value[l][LANE_FREE]    = 64'(free_q);
-
-      for (genvar k = LANE_VALUES; k < LANE_ENTRIES; k++) begin : g_unused
-        assign lane_value[l][k] = '0;
-      end
-    end else begin : g_absent
-      for (genvar k = 0; k < LANE_ENTRIES; k++) begin : g_value
-        assign lane_value[l][k] = '0;
-      end
-
-      logic unused_lane;
-      assign unused_lane = ^{
-        stat.lane_add[l],
-        stat.lane_cancel[l],
-        stat.lane_fill[l],
-        stat.lane_uncross[l],
-        stat.lane_resting[l]
-      };
-    end
-  end
+  hsm_csr_counters #(
+      .NUM_LANES   (NUM_LANES),
+      .LANE_SLOTS  (LANE_SLOTS),
+      .NUM_COUNTERS(NUM_COUNTERS),
+      .PORT_VALUES (PORT_VALUES),
+      .LANE_ENTRIES(LANE_ENTRIES)
+  ) u_counters (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .stat       (stat),
+      .count_value(count_value),
+      .port_value (port_value),
+      .lane_value (lane_value)
+  );
 
   logic unused_inputs;
-  assign unused_inputs = ^{apb.pprot, apb.penable, stat.reject_reason};
+  assign unused_inputs = ^{apb.pprot, apb.penable};
 
 endmodule

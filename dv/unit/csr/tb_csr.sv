@@ -194,9 +194,9 @@ module tb_csr
   for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_preload
     always @(preload_now) begin
       if (preload_mask[c]) begin
-        u_dut.g_counter[c].u_count.low = preload_value[c][31:0];
-        u_dut.g_counter[c].u_count.high = preload_value[c][63:32];
-        u_dut.g_counter[c].u_count.high_plus_one = preload_value[c][63:32] + 1;
+        u_dut.u_counters.g_counter[c].u_count.low = preload_value[c][31:0];
+        u_dut.u_counters.g_counter[c].u_count.high = preload_value[c][63:32];
+        u_dut.u_counters.g_counter[c].u_count.high_plus_one = preload_value[c][63:32] + 1;
       end
     end
   end
@@ -969,9 +969,9 @@ module tb_csr
     for (genvar k = 0; k < PORT_KINDS; k++) begin : g_kind
       always @(port_preload_now) begin
         if (port_preload_mask[p][k]) begin
-          u_dut.g_port_count[p].g_value[k].u_count.low = port_preload[p][k][31:0];
-          u_dut.g_port_count[p].g_value[k].u_count.high = port_preload[p][k][63:32];
-          u_dut.g_port_count[p].g_value[k].u_count.high_plus_one = port_preload[p][k][63:32] + 1;
+          u_dut.u_counters.g_port_count[p].g_value[k].u_count.low = port_preload[p][k][31:0];
+          u_dut.u_counters.g_port_count[p].g_value[k].u_count.high = port_preload[p][k][63:32];
+          u_dut.u_counters.g_port_count[p].g_value[k].u_count.high_plus_one = port_preload[p][k][63:32] + 1;
         end
       end
     end
@@ -1110,7 +1110,7 @@ module tb_csr
       )) begin
         @(negedge clk);
         if (apb.pready !== 1'b0) fail("PREADY high in reset");
-        if (u_dut.sess_req_q !== 1'b0) fail("session request held in reset");
+        if (u_dut.u_tables.sess_req_q !== 1'b0) fail("session request held in reset");
       end
       @(negedge clk);
       apb.psel    = 1'b0;
