@@ -28,6 +28,12 @@ unconfigured entry, and the walk reads the RAM only for configured entries.
 Keeping the phase in flops lets a phase change, and the end of an
 all-instruments walk, update the table without a RAM write.
 
+The band test of the band stage is placed in ``hsm_router_band``, the
+checks and the plan of the issue stage in ``hsm_router_plan``, and the walk
+with its lookahead of usable flags and phases in ``hsm_router_walk`` and
+``hsm_router_look``. Each of them is combinational except the walk and the
+lookahead registers, and none adds a cycle.
+
 2 Ports
 =======
 

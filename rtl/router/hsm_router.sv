@@ -98,11 +98,6 @@ module hsm_router
   logic         [                1:0]      band_phase;
   table_word_t                             band_word;
   logic         [        LEVEL_W-1:0]      band_level;
-  logic         [          PRICE_W:0]      band_price;
-  logic         [          PRICE_W:0]      band_base;
-  logic                                    band_carry;
-  logic         [  PRICE_W-LEVEL_W:0]      band_upper_price;
-  logic         [  PRICE_W-LEVEL_W:0]      band_upper_base;
   logic                                    band_in;
   logic         [         LANE_W-1:0]      band_order_lane;
 
@@ -123,12 +118,9 @@ module hsm_router
 
   // Plan of the message in the issue stage
   msg_t                                    msg;
-  order_id_t                               msg_order_id;
   logic         [      MAX_LANES-1:0]      lanes_on;
   logic                                    table_lane_on;
   logic                                    order_lane_on;
-  logic                                    plan_reject;
-  logic         [       REASON_W-1:0]      plan_reason;
   logic         [                1:0]      plan_direct_count;
   event_t                                  plan_event         [2];
   logic         [      MAX_LANES-1:0]      plan_lanes;
@@ -139,7 +131,6 @@ module hsm_router
   logic                                    plan_walk;
   logic                                    plan_phase_update;
   logic                                    plan_ref_update;
-  logic         [        LEVEL_W-1:0]      add_level;
 
   // Issue sequencing
   logic                                    direct_left;
@@ -169,12 +160,6 @@ module hsm_router
   logic                                    walk_advance;
   logic                                    walk_restart;
   logic         [        INSTR_W-1:0]      walk_ahead;
-  logic                                    here_usable;
-  logic         [                1:0]      here_phase;
-  logic                                    ahead_usable;
-  logic         [                1:0]      ahead_phase;
-  logic                                    walk_advanced;
-  logic                                    walk_restarted;
   logic                                    look_usable;
   logic         [                1:0]      look_phase;
   logic                                    look_valid;
@@ -459,20 +444,12 @@ module hsm_router
   end
 
   // Level and band of the price
-  // The band test needs the upper bits of price - base to be zero. It is
-  // taken without a carry chain, because a 33-bit subtraction misses the
-  // cycle. The upper bits of price + ~base + carry are all zero exactly when
-  // each bit of the upper sum equals the carry that the bits below it give,
-  // and with all lower bits zero that carry is the OR of those bits.
-  assign band_price = {band_msg.msg.price[PRICE_W-1], band_msg.msg.price};
-  assign band_base = {band_word.base[PRICE_W-1], band_word.base};
-  assign band_level = band_price[LEVEL_W-1:0] - band_base[LEVEL_W-1:0];
-  assign band_carry = band_price[LEVEL_W-1:0] >= band_base[LEVEL_W-1:0];
-  assign band_upper_price = band_price[PRICE_W:LEVEL_W];
-  assign band_upper_base = ~band_base[PRICE_W:LEVEL_W];
-  assign band_in = ((band_upper_price[0] ^ band_upper_base[0]) == band_carry) &&
-      (&((band_upper_price[PRICE_W-LEVEL_W:1] ^ band_upper_base[PRICE_W-LEVEL_W:1]) ~^
-         (band_upper_price[PRICE_W-LEVEL_W-1:0] | band_upper_base[PRICE_W-LEVEL_W-1:0])));
+  hsm_router_band u_band (
+      .price  (band_msg.msg.price),
+      .base   (band_word.base),
+      .level  (band_level),
+      .in_band(band_in)
+  );
 
   // ==========================================================================
   // Issue stage
@@ -510,7 +487,7 @@ module hsm_router
   // --------------------------------------------------------------------------
 
   assign msg = issue_msg.msg;
-  assign msg_order_id = msg.order_id[ORDER_ID_W-1:0];
+
   // LANE_ENABLE is taken through a register of its own, so the plan starts
   // from a flop and not from the register block
   always_ff @(posedge clk) begin
@@ -521,223 +498,32 @@ module hsm_router
     end
   end
 
-  assign add_level = msg.market ? (msg.side == SIDE_BUY ? '1 : '0) : issue_level;
-
-  always_comb begin
-    plan_reject              = 1'b0;
-    plan_reason              = RSN_NONE;
-    plan_direct_count        = 2'd0;
-    plan_event[0]            = '0;
-    plan_event[1]            = '0;
-    plan_lanes               = '0;
-    plan_cmd                 = '0;
-    plan_special             = 1'b0;
-    plan_special_lane        = issue_word.lane;
-    plan_special_cmd         = '0;
-    plan_walk                = 1'b0;
-    plan_phase_update        = 1'b0;
-    plan_ref_update          = 1'b0;
-
-    plan_cmd.last            = 1'b1;
-    plan_cmd.session         = msg.session;
-    plan_cmd.firm            = issue_msg.firm;
-    plan_cmd.priv_firm       = issue_msg.priv_firm;
-    plan_cmd.client_id       = msg.client_id;
-
-    plan_event[0].last       = 1'b1;
-    plan_event[0].session    = msg.session;
-    plan_event[0].instrument = msg.instrument;
-    plan_event[0].client_id  = msg.client_id;
-    plan_event[1].last       = 1'b1;
-    plan_event[1].instrument = msg.instrument;
-
-    if (msg.verdict != RSN_NONE) begin
-      plan_reject = 1'b1;
-      plan_reason = msg.verdict;
-    end else begin
-      case (msg.msg_type)
-
-        MSG_ADD: begin
-          if (!issue_configured) begin
-            plan_reject = 1'b1;
-            plan_reason = RSN_UNKNOWN_INSTRUMENT;
-          end else if (!table_lane_on) begin
-            plan_reject = 1'b1;
-            plan_reason = RSN_LANE_DISABLED;
-          end else if ((issue_phase == PHASE_CLOSED) || ((issue_phase != PHASE_OPEN) &&
-                       ((msg.tif == TIF_IOC) || (msg.tif == TIF_FOK) || msg.post_only))) begin
-            plan_reject = 1'b1;
-            plan_reason = RSN_PHASE;
-          end else if (!msg.market && !issue_in_band) begin
-            plan_reject = 1'b1;
-            plan_reason = RSN_OUT_OF_BAND;
-          end else begin
-            plan_lanes[issue_word.lane] = 1'b1;
-            plan_cmd.op                 = CMD_ADD;
-            plan_cmd.match              = issue_phase == PHASE_OPEN;
-            plan_cmd.local_instr        = issue_word.local_index;
-            plan_cmd.instrument         = msg.instrument;
-            plan_cmd.base               = issue_word.base;
-            plan_cmd.ref_price          = issue_word.ref_price;
-            plan_cmd.side               = msg.side;
-            plan_cmd.market             = msg.market;
-            plan_cmd.tif                = msg.tif;
-            plan_cmd.post_only          = msg.post_only;
-            plan_cmd.stp                = msg.stp;
-            plan_cmd.level              = add_level;
-            plan_cmd.quantity           = msg.quantity;
-            plan_cmd.display            = msg.display;
-            plan_cmd.order_id           = msg_order_id;
-          end
-        end
-
-        MSG_CANCEL: begin
-          if (!order_lane_on) begin
-            plan_reject = 1'b1;
-            plan_reason = RSN_UNKNOWN_ORDER;
-          end else begin
-            plan_lanes[msg_order_id.lane] = 1'b1;
-            plan_cmd.op                   = CMD_CANCEL;
-            plan_cmd.instrument           = msg.instrument;
-            plan_cmd.order_id             = msg_order_id;
-            plan_cmd.side                 = msg.side;
-            plan_cmd.quantity             = msg.quantity;
-          end
-        end
-
-        MSG_REPLACE: begin
-          if (!issue_configured) begin
-            plan_reject = 1'b1;
-            plan_reason = RSN_UNKNOWN_INSTRUMENT;
-          end else if (!table_lane_on) begin
-            plan_reject = 1'b1;
-            plan_reason = RSN_LANE_DISABLED;
-          end else if (issue_word.lane != msg_order_id.lane) begin
-            plan_reject = 1'b1;
-            plan_reason = RSN_INSTRUMENT_MISMATCH;
-          end else if (issue_phase == PHASE_CLOSED) begin
-            plan_reject = 1'b1;
-            plan_reason = RSN_PHASE;
-          end else if (!issue_in_band) begin
-            plan_reject = 1'b1;
-            plan_reason = RSN_OUT_OF_BAND;
-          end else begin
-            plan_lanes[issue_word.lane] = 1'b1;
-            plan_cmd.op                 = CMD_REPLACE;
-            plan_cmd.match              = issue_phase == PHASE_OPEN;
-            plan_cmd.local_instr        = issue_word.local_index;
-            plan_cmd.instrument         = msg.instrument;
-            plan_cmd.base               = issue_word.base;
-            plan_cmd.ref_price          = issue_word.ref_price;
-            plan_cmd.post_only          = msg.post_only;
-            plan_cmd.stp                = msg.stp;
-            plan_cmd.level              = issue_level;
-            plan_cmd.quantity           = msg.quantity;
-            plan_cmd.order_id           = msg_order_id;
-            plan_cmd.side               = msg.side;
-          end
-        end
-
-        MSG_MASS_CANCEL: begin
-          plan_direct_count        = 2'd1;
-          plan_event[0].kind       = EVT_MASS_ACK;
-          plan_event[0].instrument = '0;
-          plan_lanes               = lanes_on;
-          plan_cmd.op              = CMD_MASS_CANCEL;
-          plan_cmd.mass_scope      = msg.scope;
-          plan_cmd.mass_target     = msg_target(msg);
-        end
-
-        MSG_CONTROL: begin
-          case (msg.action)
-            CTL_SET_PHASE: begin
-              if (msg.scope) begin
-                plan_walk         = 1'b1;
-                plan_direct_count = 2'd1;
-                plan_lanes        = lanes_on;
-              end else if (!issue_configured) begin
-                plan_reject = 1'b1;
-                plan_reason = RSN_UNKNOWN_INSTRUMENT;
-              end else if (!table_lane_on) begin
-                plan_reject = 1'b1;
-                plan_reason = RSN_LANE_DISABLED;
-              end else begin
-                plan_direct_count = 2'd2;
-                plan_event[0].kind = EVT_CONTROL_ACK;
-                plan_event[0].last = 1'b0;
-                plan_event[1].kind = EVT_PHASE;
-                plan_event[1].phase = msg.phase;
-                plan_lanes = lanes_on;
-                plan_cmd = '0;
-                plan_cmd.op = CMD_END;
-                plan_cmd.last = 1'b1;
-                plan_phase_update = 1'b1;
-                plan_special = (issue_phase != PHASE_OPEN) && (msg.phase == PHASE_OPEN);
-                plan_special_cmd.op = CMD_UNCROSS;
-                plan_special_cmd.last = 1'b1;
-                plan_special_cmd.match = 1'b1;
-                plan_special_cmd.local_instr = issue_word.local_index;
-                plan_special_cmd.instrument = msg.instrument;
-                plan_special_cmd.base = issue_word.base;
-                plan_special_cmd.ref_price = issue_word.ref_price;
-              end
-            end
-            CTL_SET_REFERENCE: begin
-              if (!issue_configured) begin
-                plan_reject = 1'b1;
-                plan_reason = RSN_UNKNOWN_INSTRUMENT;
-              end else if (!table_lane_on) begin
-                plan_reject = 1'b1;
-                plan_reason = RSN_LANE_DISABLED;
-              end else begin
-                plan_direct_count   = 2'd2;
-                plan_event[0].kind  = EVT_CONTROL_ACK;
-                plan_event[0].last  = 1'b0;
-                plan_event[1].kind  = EVT_REFERENCE;
-                plan_event[1].price = msg.price;
-                plan_ref_update     = 1'b1;
-              end
-            end
-            CTL_KILL_SESSION: begin
-              plan_direct_count    = 2'd1;
-              plan_event[0].kind   = EVT_CONTROL_ACK;
-              plan_lanes           = lanes_on;
-              plan_cmd.op          = CMD_MASS_CANCEL;
-              plan_cmd.mass_scope  = SCOPE_SESSION;
-              plan_cmd.mass_target = msg_target(msg);
-              plan_cmd.kill        = 1'b1;
-            end
-            default: begin
-              plan_reject = 1'b1;
-              plan_reason = RSN_BAD_FIELD;
-            end
-          endcase
-        end
-
-        default: begin
-          plan_reject = 1'b1;
-          plan_reason = RSN_UNKNOWN_TYPE;
-        end
-
-      endcase
-    end
-
-    // Rejects answer on the direct path only
-    if (plan_reject) begin
-      plan_direct_count        = 2'd1;
-      plan_lanes               = '0;
-      plan_event[0]            = '0;
-      plan_event[0].kind       = EVT_REJECT;
-      plan_event[0].last       = 1'b1;
-      plan_event[0].reason     = plan_reason;
-      plan_event[0].side       = msg.side;
-      plan_event[0].instrument = msg.instrument;
-      plan_event[0].session    = msg.session;
-      plan_event[0].order_id   = msg_order_id;
-      plan_event[0].quantity   = TOTAL_W'(msg.quantity);
-      plan_event[0].client_id  = msg.client_id;
-    end
-  end
+  hsm_router_plan u_plan (
+      .msg              (msg),
+      .firm             (issue_msg.firm),
+      .priv_firm        (issue_msg.priv_firm),
+      .issue_configured (issue_configured),
+      .issue_phase      (issue_phase),
+      .word_lane        (issue_word.lane),
+      .word_local       (issue_word.local_index),
+      .word_base        (issue_word.base),
+      .word_ref         (issue_word.ref_price),
+      .issue_level      (issue_level),
+      .issue_in_band    (issue_in_band),
+      .table_lane_on    (table_lane_on),
+      .order_lane_on    (order_lane_on),
+      .lanes_on         (lanes_on),
+      .plan_direct_count(plan_direct_count),
+      .plan_event       (plan_event),
+      .plan_lanes       (plan_lanes),
+      .plan_cmd         (plan_cmd),
+      .plan_special     (plan_special),
+      .plan_special_lane(plan_special_lane),
+      .plan_special_cmd (plan_special_cmd),
+      .plan_walk        (plan_walk),
+      .plan_phase_update(plan_phase_update),
+      .plan_ref_update  (plan_ref_update)
+  );
 
   // --------------------------------------------------------------------------
   // Issue sequencing
@@ -847,49 +633,20 @@ module hsm_router
   // All-instruments phase walk
   // ==========================================================================
 
-  // The walk reads the usable flag and phase of its index from registers,
-  // so the 1,024-way selections end in flops and not in the RAM enable.
-  // Each cycle the entries at the index and at the index plus one, both
-  // walk registers, are registered, and the move of the index in that cycle
-  // picks one of them, or entry 0 after a restart. A window write makes
-  // them stale for one cycle, in which the walk waits. LANE_ENABLE changes
-  // only while the engine is stopped, so it needs no such wait.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      here_usable    <= 1'b0;
-      here_phase     <= PHASE_CLOSED;
-      ahead_usable   <= 1'b0;
-      ahead_phase    <= PHASE_CLOSED;
-      walk_advanced  <= 1'b0;
-      walk_restarted <= 1'b0;
-      look_valid     <= 1'b0;
-    end else begin
-      if (usable[walk_index] != here_usable) begin
-        here_usable <= usable[walk_index];
-      end
-      if (phase[walk_index] != here_phase) begin
-        here_phase <= phase[walk_index];
-      end
-      if (usable[walk_ahead] != ahead_usable) begin
-        ahead_usable <= usable[walk_ahead];
-      end
-      if (phase[walk_ahead] != ahead_phase) begin
-        ahead_phase <= phase[walk_ahead];
-      end
-      if (walk_advance != walk_advanced) begin
-        walk_advanced <= walk_advance;
-      end
-      if (walk_restart != walk_restarted) begin
-        walk_restarted <= walk_restart;
-      end
-      if (look_valid == table_write) begin
-        look_valid <= !table_write;
-      end
-    end
-  end
-
-  assign look_usable = walk_restarted ? usable[0] : walk_advanced ? ahead_usable : here_usable;
-  assign look_phase  = walk_restarted ? phase[0] : walk_advanced ? ahead_phase : here_phase;
+  hsm_router_look u_look (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .usable     (usable),
+      .phase      (phase),
+      .index      (walk_index),
+      .index_ahead(walk_ahead),
+      .advance    (walk_advance),
+      .restart    (walk_restart),
+      .table_write(table_write),
+      .look_usable(look_usable),
+      .look_phase (look_phase),
+      .look_valid (look_valid)
+  );
 
   assign walk_active = issue_valid && plan_walk && (sent_order || load_order) && look_valid;
 
