@@ -25,6 +25,7 @@ lists its units.
                           trailing stage
    ``hsm_sweep``          Price-time sweep of the opposite side, FOK
                           pre-check
+   ``hsm_sweep_fok``      Level totals and record sums of the FOK pre-check
    ``hsm_cancel``         Cancel, replace and mass cancel
    ``hsm_uncross``        Uncross: occupancy rows, price search hand-off,
                           auction event and allocation

@@ -49,21 +49,6 @@ module hsm_sweep
 
   localparam logic [LANE_W-1:0] LANE_ID = LANE_W'(LANE);
 
-  // FOK sums are only compared with a 16-bit quantity, so they stop at
-  // 2^16. That keeps every adder of the pre-check at 17 bits.
-  localparam int FOK_W = QTY_W + 1;
-  localparam logic [FOK_W-1:0] FOK_FULL = FOK_W'(1) << QTY_W;
-
-  function automatic logic [FOK_W-1:0] fok_clip(logic [TOTAL_W-1:0] value);
-    return (value[TOTAL_W-1:QTY_W] != '0) ? FOK_FULL : {1'b0, value[QTY_W-1:0]};
-  endfunction
-
-  function automatic logic [FOK_W-1:0] fok_add(logic [FOK_W-1:0] a, logic [FOK_W-1:0] b);
-    logic [FOK_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return (sum >= {1'b0, FOK_FULL}) ? FOK_FULL : sum[FOK_W-1:0];
-  endfunction
-
   state_e state, state_n;
 
   // ==========================================================================
@@ -94,18 +79,6 @@ module hsm_sweep
   logic [LEVEL_W-1:0] next_level, next_level_n;
   logic [SLOT_W-1:0] refresh_tail, refresh_tail_n;
   logic [SLOT_W-1:0] refresh_next, refresh_next_n;
-  logic [FOK_W-1:0] fok_sum, fok_sum_n;
-  logic [FOK_W-1:0] fok_level_sum, fok_level_sum_n;
-  logic fok_same_firm, fok_same_firm_n;
-  logic [NUM_LEVELS-1:0] fok_row, fok_row_n;
-  logic [5:0] fok_stage, fok_stage_n;
-  level_t fok_entry[4], fok_entry_n[4];
-  logic [FOK_W-1:0] fok_quad, fok_quad_n;
-  logic fok_covered, fok_covered_n;
-  logic [FOK_W-1:0] fok_cover, fok_cover_n;
-  logic [3:0] fok_mask, fok_mask_n;
-  logic [FOK_W-1:0] fok_part[4], fok_part_n[4];
-  logic [FOK_W-1:0] fok_pair[2], fok_pair_n[2];
 
   // ==========================================================================
   // Helpers
@@ -146,65 +119,50 @@ module hsm_sweep
   assign fill_open = take_all ? rec_hidden : rec.open - remaining;
   assign resting_id = '{transient: 1'b0, lane: LANE_ID, slot: cur_slot, gen: rec.gen};
 
-  // Levels between the best opposite level and the limit
-  logic [NUM_LEVELS-1:0] range_mask;
-  logic [NUM_LEVELS-1:0] range_q;
-  logic [LEVEL_W-1:0] range_low;
-  logic [LEVEL_W-1:0] range_high;
-  logic [3:0] pick_valid, pick_valid_n;
-  logic [LEVEL_W-1:0] pick_level[4], pick_level_n[4];
+  // FOK pre-check
+  logic start_load;
+  logic [3:0] pick_valid;
+  logic [LEVEL_W-1:0] pick_level[4];
+  logic fok_scan_step;
+  logic fok_level_end;
+  logic fok_stage_empty;
+  logic fok_covered;
+  logic fok_cover_met;
+  logic fok_sum_met;
+  logic fok_same_firm;
 
-  assign range_low  = (sweep.side == SIDE_BUY) ? sweep.first_level : sweep.limit;
-  assign range_high = (sweep.side == SIDE_BUY) ? sweep.limit : sweep.first_level;
-
-  always_comb begin
-    for (int i = 0; i < NUM_LEVELS; i++) begin
-      range_mask[i] = (LEVEL_W'(i) >= range_low) && (LEVEL_W'(i) <= range_high);
-    end
-  end
-
-  // The range is held from the row read cycle, so the first pick of the
-  // scan waits for no compare
-  always_ff @(posedge clk) begin
-    if (state == S_FOK_ROW) begin
-      range_q <= range_mask;
-    end
-  end
-
-  // Lowest occupied level left in each bank, searched in the cycle before
-  // its read from the next value of the row
-  logic [NUM_LEVELS-1:0] pick_row;
-
-  always_comb begin
-    pick_row = fok_row_n;
-  end
-
-  for (genvar b = 0; b < 4; b++) begin : g_pick
-    logic [NUM_LEVELS/4-1:0] bank_bits;
-    logic [LEVEL_W-3:0] bank_index;
-
-    for (genvar k = 0; k < NUM_LEVELS / 4; k++) begin : g_bits
-      assign bank_bits[k] = pick_row[4*k+b];
-    end
-
-    hsm_lane_find #(
-        .WIDTH  (NUM_LEVELS / 4),
-        .HIGHEST(1'b0)
-    ) u_find (
-        .bits (bank_bits),
-        .found(pick_valid_n[b]),
-        .index(bank_index)
-    );
-
-    assign pick_level_n[b] = {bank_index, 2'(b)};
-  end
-
-  always_ff @(posedge clk) begin
-    if (state inside {S_FOK_RANGE, S_FOK_SCAN}) begin
-      pick_valid <= pick_valid_n;
-      pick_level <= pick_level_n;
-    end
-  end
+  hsm_sweep_fok u_fok (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start_load  (start_load),
+      .idle        (state == S_IDLE),
+      .row_read    (state == S_FOK_ROW),
+      .range_load  (state == S_FOK_RANGE),
+      .scan        (state == S_FOK_SCAN),
+      .scan_step   (fok_scan_step),
+      .level_start (state == S_FOK_LEVEL),
+      .walk        (state == S_FOK_WALK),
+      .check       (state == S_FOK_CHECK),
+      .level_end   (fok_level_end),
+      .side        (sweep.side),
+      .first_level (sweep.first_level),
+      .limit       (sweep.limit),
+      .row_bits    (ladder.row_bits),
+      .quad_entries(ladder.quad_entries),
+      .stp         (sweep.stp),
+      .firm        (sweep.firm),
+      .rec_firm    (rec.firm),
+      .rec_open    (rec.open),
+      .rec_visible (rec.visible),
+      .remaining   (remaining),
+      .pick_valid  (pick_valid),
+      .pick_level  (pick_level),
+      .stage_empty (fok_stage_empty),
+      .covered     (fok_covered),
+      .cover_met   (fok_cover_met),
+      .sum_met     (fok_sum_met),
+      .same_firm   (fok_same_firm)
+  );
 
   assign sweep.done = state == S_DONE;
   assign sweep.remaining = remaining;
@@ -239,18 +197,8 @@ module hsm_sweep
     next_reach_n            = next_reach;
     next_level_n            = next_level;
     refresh_next_n          = refresh_next;
-    fok_sum_n               = fok_sum;
-    fok_level_sum_n         = fok_level_sum;
-    fok_same_firm_n         = fok_same_firm;
-    fok_row_n               = fok_row;
-    fok_stage_n             = fok_stage;
-    fok_covered_n           = fok_covered;
-    fok_cover_n             = fok_cover;
-    fok_mask_n              = fok_mask;
-    fok_part_n              = fok_part;
-    fok_pair_n              = fok_pair;
-    fok_entry_n             = fok_entry;
-    fok_quad_n              = fok_quad;
+    fok_scan_step           = 1'b0;
+    fok_level_end           = 1'b0;
 
     sweep.emit              = 1'b0;
     sweep.evt               = '0;
@@ -318,8 +266,6 @@ module hsm_sweep
         cur_level_n     = sweep.first_level;
         level_changed_n = 1'b0;
         level_empty_n   = 1'b0;
-        fok_sum_n       = '0;
-        fok_cover_n     = '0;
         refresh_add_n   = '0;
         if (sweep.start) begin
           if (!sweep.fok) begin
@@ -550,29 +496,23 @@ module hsm_sweep
       // FOK pre-check, read only
       // ----------------------------------------------------------------------
 
-      // Without self-trade prevention the level totals decide. One level
-      // of each bank is read per cycle, and the totals are added in a
-      // pipelined tree behind the reads.
+      // Without self-trade prevention the level totals decide
       S_FOK_ROW: begin
         ladder.row_read = 1'b1;
         state_n         = S_FOK_RANGE;
       end
 
       S_FOK_RANGE: begin
-        fok_row_n     = ladder.row_bits & range_q;
-        fok_stage_n   = '0;
-        fok_covered_n = 1'b0;
-        state_n       = S_FOK_SCAN;
+        state_n = S_FOK_SCAN;
       end
 
       S_FOK_SCAN: begin
-        fok_covered_n = fok_sum >= FOK_W'(remaining);
         if (fok_covered) begin
           ladder.read       = 1'b1;
           ladder.read_level = sweep.first_level;
           cur_level_n       = sweep.first_level;
           state_n           = S_LEVEL_DATA;
-        end else if ((pick_valid == '0) && (fok_stage == '0)) begin
+        end else if ((pick_valid == '0) && fok_stage_empty) begin
           refused_n = 1'b1;
           state_n   = S_DONE;
         end else begin
@@ -581,30 +521,15 @@ module hsm_sweep
             ladder.quad_mask = pick_valid;
             for (int b = 0; b < 4; b++) begin
               ladder.quad_level[b] = pick_level[b];
-              if (pick_valid[b]) begin
-                fok_row_n[pick_level[b]] = 1'b0;
-              end
             end
           end
-          fok_stage_n = {fok_stage[4:0], pick_valid != '0};
-          fok_mask_n  = pick_valid;
-          for (int b = 0; b < 4; b++) begin
-            fok_entry_n[b] = fok_mask[b] ? ladder.quad_entries[b] : '0;
-            fok_part_n[b]  = fok_add(fok_clip(fok_entry[b].visible), fok_clip(fok_entry[b].hidden));
-          end
-          fok_pair_n[0] = fok_add(fok_part[0], fok_part[1]);
-          fok_pair_n[1] = fok_add(fok_part[2], fok_part[3]);
-          fok_quad_n    = fok_add(fok_pair[0], fok_pair[1]);
-          if (fok_stage[4]) begin
-            fok_sum_n = fok_add(fok_sum, fok_quad);
-          end
+          fok_scan_step = 1'b1;
         end
       end
 
       S_FOK_LEVEL: begin
-        ladder.read     = 1'b1;
-        fok_level_sum_n = '0;
-        state_n         = S_FOK_LEVEL_DATA;
+        ladder.read = 1'b1;
+        state_n     = S_FOK_LEVEL_DATA;
       end
 
       S_FOK_LEVEL_DATA: begin
@@ -619,22 +544,9 @@ module hsm_sweep
         state_n = S_FOK_WALK;
       end
 
-      // Same-firm quantity is skipped for cancel-resting. For the other
-      // modes the walk ends at the first same-firm order
-      // fok_cover holds what is covered so far: the passed levels in full
-      // and, for cancel-aggressor and cancel-both, the shown quantity ahead
-      // on this level
+      // Except for cancel-resting the walk ends at the first same-firm
+      // order
       S_FOK_WALK: begin
-        fok_same_firm_n = rec.firm == sweep.firm;
-        if (sweep.stp == STP_RESTING) begin
-          if (rec.firm != sweep.firm) begin
-            fok_sum_n   = fok_add(fok_sum, FOK_W'(rec.open));
-            fok_cover_n = fok_add(fok_sum, FOK_W'(rec.open));
-          end
-        end else if (rec.firm != sweep.firm) begin
-          fok_cover_n     = fok_add(fok_cover, FOK_W'(rec.visible));
-          fok_level_sum_n = fok_add(fok_level_sum, FOK_W'(rec.open));
-        end
         state_n = S_FOK_CHECK;
       end
 
@@ -645,17 +557,14 @@ module hsm_sweep
           store.read      = 1'b1;
           store.read_slot = rec.next;
         end
-        if (fok_cover >= FOK_W'(remaining)) begin
+        if (fok_cover_met) begin
           state_n = S_FOK_PASS;
         end else if (fok_same_firm && (sweep.stp != STP_RESTING)) begin
           refused_n = 1'b1;
           state_n   = S_DONE;
         end else if (rec.next == cur_slot) begin
-          if (sweep.stp != STP_RESTING) begin
-            fok_sum_n   = fok_add(fok_sum, fok_level_sum);
-            fok_cover_n = fok_add(fok_sum, fok_level_sum);
-          end
-          state_n = S_FOK_FIND;
+          fok_level_end = sweep.stp != STP_RESTING;
+          state_n       = S_FOK_FIND;
         end else begin
           cur_slot_n = rec.next;
           state_n    = S_FOK_RECORD;
@@ -668,7 +577,7 @@ module hsm_sweep
       end
 
       S_FOK_RESULT: begin
-        if (fok_sum >= FOK_W'(remaining)) begin
+        if (fok_sum_met) begin
           state_n = S_FOK_PASS;
         end else if (ladder.row_found && reaches(
                 sweep.side, sweep.limit, ladder.row_found_level
@@ -711,22 +620,14 @@ module hsm_sweep
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state     <= S_IDLE;
-      fok_stage <= '0;
-    end else begin
-      if (state != state_n) begin
-        state <= state_n;
-      end
-      if (fok_stage != fok_stage_n) begin
-        fok_stage <= fok_stage_n;
-      end
+      state <= S_IDLE;
+    end else if (state != state_n) begin
+      state <= state_n;
     end
   end
 
   // Load enables by state. The start values load whenever the matcher may
   // start a sweep, as above.
-  logic start_load;
-
   assign start_load = (state == S_IDLE) && sweep.arm;
 
   always_ff @(posedge clk) begin
@@ -812,43 +713,6 @@ module hsm_sweep
       next_level   <= next_level_n;
       refresh_tail <= refresh_tail_n;
       refresh_next <= refresh_next_n;
-    end
-  end
-
-  // FOK pre-check
-  always_ff @(posedge clk) begin
-    if (start_load || (state inside {S_FOK_SCAN, S_FOK_WALK, S_FOK_CHECK})) begin
-      fok_sum   <= fok_sum_n;
-      fok_cover <= fok_cover_n;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state inside {S_FOK_LEVEL, S_FOK_WALK}) begin
-      fok_level_sum <= fok_level_sum_n;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == S_FOK_WALK) begin
-      fok_same_firm <= fok_same_firm_n;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state inside {S_FOK_RANGE, S_FOK_SCAN}) begin
-      fok_row     <= fok_row_n;
-      fok_covered <= fok_covered_n;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == S_FOK_SCAN) begin
-      fok_mask  <= fok_mask_n;
-      fok_part  <= fok_part_n;
-      fok_pair  <= fok_pair_n;
-      fok_entry <= fok_entry_n;
-      fok_quad  <= fok_quad_n;
     end
   end
 

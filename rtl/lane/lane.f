@@ -9,6 +9,7 @@ rtl/lane/hsm_lane_bank.sv
 rtl/lane/hsm_free_queue.sv
 rtl/lane/hsm_order_store.sv
 rtl/lane/hsm_price_ladder.sv
+rtl/lane/hsm_sweep_fok.sv
 rtl/lane/hsm_sweep.sv
 rtl/lane/hsm_cancel.sv
 rtl/lane/hsm_auction_select.sv
