@@ -27,8 +27,10 @@ lists its units.
                           pre-check
    ``hsm_sweep_fok``      Level totals and record sums of the FOK pre-check
    ``hsm_cancel``         Cancel, replace and mass cancel
-   ``hsm_uncross``        Uncross: occupancy rows, price search hand-off,
-                          auction event and allocation
+   ``hsm_uncross``        Uncross: price search hand-off, level and record
+                          read requests, registers
+   ``hsm_uncross_engine`` Uncross steps: occupancy rows, auction event and
+                          allocation, book requests
    ``hsm_uncross_gather`` Level totals of the uncross, one quad a cycle
    ``hsm_auction``        Uncross price search (see the auction unit
                           specification)

@@ -14,7 +14,9 @@ rtl/lane/hsm_sweep.sv
 rtl/lane/hsm_cancel.sv
 rtl/lane/hsm_auction_select.sv
 rtl/lane/hsm_auction.sv
+rtl/lane/hsm_uncross_pkg.sv
 rtl/lane/hsm_uncross_gather.sv
+rtl/lane/hsm_uncross_engine.sv
 rtl/lane/hsm_uncross.sv
 rtl/lane/hsm_lane_book_mux.sv
 rtl/lane/hsm_matcher.sv
