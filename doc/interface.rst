@@ -879,13 +879,59 @@ The session entry is a 128-bit word. The following table gives its fields.
                            bucket is full again
    ============= ========= ==================================================
 
-SESS_CMD and INSTR_CMD hold PREADY low until the table has been read or
-written. Every read, and every write at 0x200 or above, takes exactly one
-wait state, and every other write completes without one. The engine
+The engine
 is stopped when CTRL.RUN is low and the sequencer, the router, the merger
 and every port are idle, which STATUS.IDLE shows. The journal may still be
 writing records then, and JRN_COMMIT shows its progress. Counters lag their
 events by one cycle.
+
+Register access timing
+----------------------
+
+A wait state is an access cycle in which PREADY is low. A write below
+0x200 is decoded in its setup cycle, and every other access in the cycle
+after it. A table command (SESS_CMD or INSTR_CMD written with 1 or 2)
+raises its table request in the first access cycle, and PREADY follows the
+table's acknowledge by one cycle. The following table gives the wait states
+of every access. They do not depend on PSTRB, PPROT or PSLVERR.
+
+.. table:: APB wait states
+
+   ===================================================== =============
+   Access                                                Wait states
+   ===================================================== =============
+   Write below 0x200, other than a table command         0
+   Write at 0x200 or above                               1
+   Read, at any address                                  1
+   INSTR_CMD write of 2, engine stopped                  2
+   INSTR_CMD read of 1, engine stopped                   2
+   INSTR_CMD read of 1, engine running                   2 or more
+   SESS_CMD write of 2                                   2 to 6
+   SESS_CMD read of 1                                    4 to 8
+   ===================================================== =============
+
+A SESS_CMD write or read goes to the session table of the port that owns
+the session. Its fixed part is 2 wait states for a write and 4 for a read,
+because a read takes the throttle state from the token stage of the port
+and is acknowledged two cycles after the table RAM read. Message traffic
+has the table RAM first, so the request is held off while the decode stage
+of the port holds a message other than a heartbeat. When the request has
+waited three cycles, the port drops TREADY for one cycle, so the hold-off
+is at most 4 cycles, and at most 4 messages of the port pass ahead of the
+request. A disabled or idle port adds no hold-off.
+
+An INSTR_CMD command reaches the router's table RAM in the first cycle in
+which neither a message in the router's read stage nor the all-instruments
+walk still needs the RAM output. An INSTR_CMD write is refused unless the
+engine is stopped, so it always takes exactly 2 wait states. An INSTR_CMD
+read while messages flow is held off for as long as the router's pipeline
+is stalled by the lanes or the output merger, and has no upper bound under
+output backpressure.
+
+A SESS_CMD or INSTR_CMD write of 0 or 3 starts no table access and takes 0
+wait states, as does a refused INSTR_CMD write. The unit test ``csr_timing``
+(``make test T=csr_timing``) checks the register block's part of every row
+against a table model with a known acknowledge delay.
 
 Activity Enables
 ================

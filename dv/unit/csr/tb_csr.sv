@@ -404,10 +404,14 @@ module tb_csr
 
   logic [ SESS_TABLE_W-1:0] session_memory [NUM_PORTS][int];
   logic [INSTR_TABLE_W-1:0] instr_memory   [int];
+  int                       min_delay;
   int                       max_delay;
   int                       table_accesses;
 
-  initial max_delay = 7;
+  initial begin
+    min_delay = 0;
+    max_delay = 7;
+  end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_session
     int delay;
@@ -421,7 +425,7 @@ module tb_csr
       if (!rst_n) begin
         delay = -1;
       end else if (session_tables[p].req && !session_tables[p].ack) begin
-        if (delay < 0) delay = $urandom_range(0, max_delay);
+        if (delay < 0) delay = $urandom_range(min_delay, max_delay);
         if (delay == 0) begin
           session_tables[p].ack <= 1'b1;
           if (session_tables[p].write) begin
@@ -455,7 +459,7 @@ module tb_csr
     if (!rst_n) begin
       instr_delay = -1;
     end else if (instr_table.req && !instr_table.ack) begin
-      if (instr_delay < 0) instr_delay = $urandom_range(0, max_delay);
+      if (instr_delay < 0) instr_delay = $urandom_range(min_delay, max_delay);
       if (instr_delay == 0) begin
         instr_table.ack <= 1'b1;
         if (instr_table.write) begin
@@ -1080,6 +1084,102 @@ module tb_csr
     $display("tb_csr: %0d pairs read low then high", pairs);
   endtask
 
+  // ==========================================================================
+  // Access timing
+  // ==========================================================================
+
+  // Wait states of the interface specification, register access timing: 0
+  // for a write below 0x200 that starts no table access, 1 for any read and
+  // for a write at 0x200 or above. A table command raises its request in
+  // the first access cycle and completes one cycle after the acknowledge,
+  // so a table that acknowledges in access cycle d + 1 gives d + 1.
+  task automatic timed_access(logic write, int addr, logic [31:0] data, int want,
+                              logic want_error = 1'b0);
+    logic [31:0] rdata;
+    logic        error;
+    apb_access(write, addr, data, 4'hF, rdata, error);
+    if (error !== want_error) begin
+      fail($sformatf("%s %03h: PSLVERR %b, expected %b", write ? "write" : "read", addr, error,
+                     want_error));
+    end
+    if (last_wait != want) begin
+      fail($sformatf("%s %03h of %08h took %0d wait states, expected %0d",
+                     write ? "write" : "read", addr, data, last_wait, want));
+    end
+  endtask
+
+  task automatic test_timing();
+    logic [31:0] data;
+
+    model_reset();
+
+    // Every register of the map, reads first so that writes change nothing read
+    foreach (regs[n]) begin
+      timed_access(1'b0, regs[n].addr, '0, 1);
+    end
+    timed_access(1'b0, 'h05C, '0, 1, 1'b1);
+    timed_access(1'b0, 'h0FE, '0, 1, 1'b1);
+    timed_access(1'b0, 'h7FC, '0, 1, 1'b1);
+
+    foreach (regs[n]) begin
+      int addr;
+      addr = regs[n].addr;
+      if (addr inside {'h054, 'h060, 'h098, 'h0B0}) continue;
+      if (regs[n].access == RO) begin
+        timed_access(1'b1, addr, 32'($urandom), addr >= PORT_GROUP ? 1 : 0);
+      end else begin
+        timed_access(1'b1, addr, shadow[addr], 0);
+      end
+    end
+    timed_access(1'b1, 'h054, 32'd0, 0);
+    timed_access(1'b1, 'h060, 32'd0, 0);
+    timed_access(1'b1, 'h05C, '0, 0, 1'b1);
+    timed_access(1'b1, 'h7FC, '0, 1, 1'b1);
+
+    // Commands that start no table access
+    timed_access(1'b1, 'h098, 32'd0, 0);
+    timed_access(1'b1, 'h098, 32'd3, 0);
+    timed_access(1'b1, 'h0B0, 32'd0, 0);
+    timed_access(1'b1, 'h0B0, 32'd3, 0);
+
+    // Table commands against a table that acknowledges after a known delay
+    for (int delay = 0; delay <= 7; delay++) begin
+      min_delay = delay;
+      max_delay = delay;
+      for (int port = 0; port < NUM_PORTS; port += 5) begin
+        timed_access(1'b1, 'h080, port * 256 + $urandom_range(0, 255), 0);
+        timed_access(1'b1, 'h098, 32'd2, delay + 1);
+        timed_access(1'b1, 'h098, 32'd1, delay + 1);
+      end
+      timed_access(1'b1, 'h0A0, $urandom_range(0, NUM_INSTRUMENTS - 1), 0);
+      timed_access(1'b1, 'h0B0, 32'd2, delay + 1);
+      timed_access(1'b1, 'h0B0, 32'd1, delay + 1);
+    end
+
+    // An instrument write while running is refused at once, a read waits
+    min_delay = 2;
+    max_delay = 2;
+    timed_access(1'b1, 'h004, 32'd1, 0);
+    timed_access(1'b1, 'h0B0, 32'd2, 0, 1'b1);
+    timed_access(1'b1, 'h0B0, 32'd1, 3);
+    timed_access(1'b1, 'h004, 32'd0, 0);
+    min_delay = 0;
+    max_delay = 7;
+
+    // Mixed transfers keep their wait states
+    repeat (50) begin
+      int pick;
+      pick = $urandom_range(0, regs.size() - 1);
+      if ($urandom_range(0, 1) == 0) begin
+        timed_access(1'b0, regs[pick].addr, '0, 1);
+      end else begin
+        timed_access(1'b1, 'h084 + 4 * $urandom_range(0, 3), 32'($urandom), 0);
+      end
+    end
+    read_reg('h000, data);
+    if (data !== 32'h4853_4D45) fail("ID lost after the timing walk");
+  endtask
+
   task automatic test_reset();
     logic [31:0] data;
     int          in_access;
@@ -1175,6 +1275,7 @@ module tb_csr
       "tables":   test_tables();
       "counters": test_counters();
       "reset":    test_reset();
+      "timing":   test_timing();
       default:    fail($sformatf("unknown test %s", test_name));
     endcase
 
