@@ -931,7 +931,11 @@ output backpressure.
 A SESS_CMD or INSTR_CMD write of 0 or 3 starts no table access and takes 0
 wait states, as does a refused INSTR_CMD write. The unit test ``csr_timing``
 (``make test T=csr_timing``) checks the register block's part of every row
-against a table model with a known acknowledge delay.
+against a table model with a known acknowledge delay. The top-level test
+``top_apb_timing`` (``make test T=top_apb_timing``) counts the wait states
+on the APB pins of every register of the map and of both windows while
+stopped, and of SESS_CMD accesses to a port that takes messages at line
+rate, against the bounds above.
 
 Activity Enables
 ================

@@ -15,5 +15,6 @@ package hsm_tb_pkg;
   `include "hsm_tb_tests_auction.svh"
   `include "hsm_tb_tests_session.svh"
   `include "hsm_tb_tests_figures.svh"
+  `include "hsm_tb_tests_timing.svh"
 
 endpackage
