@@ -893,7 +893,8 @@ A wait state is an access cycle in which PREADY is low. A write below
 after it. A table command (SESS_CMD or INSTR_CMD written with 1 or 2)
 raises its table request in the first access cycle, and PREADY follows the
 table's acknowledge by one cycle. The following table gives the wait states
-of every access. They do not depend on PSTRB, PPROT or PSLVERR.
+of every access. An access that ends with PSLVERR takes the same number,
+and PSTRB and PPROT have no effect on it.
 
 .. table:: APB wait states
 
@@ -912,8 +913,8 @@ of every access. They do not depend on PSTRB, PPROT or PSLVERR.
 
 A SESS_CMD write or read goes to the session table of the port that owns
 the session. Its fixed part is 2 wait states for a write and 4 for a read,
-because a read takes the throttle state from the token stage of the port
-and is acknowledged two cycles after the table RAM read. Message traffic
+because a read also takes the throttle state from the token stage of the
+port, which acknowledges it two cycles later than a write. Message traffic
 has the table RAM first, so the request is held off while the decode stage
 of the port holds a message other than a heartbeat. When the request has
 waited three cycles, the port drops TREADY for one cycle, so the hold-off

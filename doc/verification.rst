@@ -262,6 +262,9 @@ the list and is tracked as a known issue.
    top_activity_heartbeats      Target 3, heartbeats only, RAM     printed figures                   pass
                                 part (``make activity`` runs it
                                 on the netlist for the flops)
+   top_apb_timing               Register access timing, every      wait states per register group,   pass
+                                register group and both table      session hold-off under line rate
+                                windows, session hold-off bound
    ============================ ================================== ================================= =================
 
 The port disable and re-enable rule is tested only at unit level
