@@ -59,6 +59,8 @@ class hsm_tb_book_model;
   bit [MAX_LANES-1:0] lane_mask;
 
   // Coverage hooks
+  hsm_tb_coverage coverage;
+  int fok_shown;
   int last_fills;
   int last_levels_swept;
   int reject_count[32];
@@ -246,10 +248,12 @@ class hsm_tb_book_model;
   // --------------------------------------------------------------------------
   // Matching
   // --------------------------------------------------------------------------
+  // The shown part of what counts is left in fok_shown
   function int fok_available(hsm_tb_order order, int stp);
     int available = 0;
     bit opposite = !order.side;
     int best = best_level(order.instrument, opposite);
+    fok_shown = 0;
     if (best < 0) return 0;
     for (int step = 0; step < LEVELS; step++) begin
       int level = opposite ? best + step : best - step;
@@ -264,16 +268,24 @@ class hsm_tb_book_model;
           if (stp == STP_RESTING) continue;
           // The level of a same-firm order counts only what shows ahead of it
           available = 0;
+          fok_shown = 0;
           for (int l = 0; l < step; l++) begin
             int passed = opposite ? best + l : best - l;
             int passed_key = book_key(order.instrument, opposite, passed);
             if (book.exists(passed_key))
-              for (int j = 0; j < book[passed_key].size(); j++) available += book[passed_key][j].open;
+              for (int j = 0; j < book[passed_key].size(); j++) begin
+                available += book[passed_key][j].open;
+                fok_shown += book[passed_key][j].shown;
+              end
           end
-          for (int j = 0; j < i; j++) available += book[key][j].shown;
+          for (int j = 0; j < i; j++) begin
+            available += book[key][j].shown;
+            fok_shown += book[key][j].shown;
+          end
           return available;
         end
         available += resting.open;
+        fok_shown += resting.shown;
       end
     end
     return available;
@@ -283,6 +295,7 @@ class hsm_tb_book_model;
   function bit sweep(hsm_tb_order order, int stp);
     bit opposite = !order.side;
     bit stopped = 0;
+    int stp_steps[$];
     last_levels_swept = 0;
     while (order.open > 0 && !stopped) begin
       int level = best_level(order.instrument, opposite);
@@ -295,6 +308,7 @@ class hsm_tb_book_model;
       while (order.open > 0 && book[key].size() > 0) begin
         hsm_tb_order resting = book[key][0];
         if (resting.firm == order.firm && stp != STP_NONE) begin
+          stp_steps.push_back(last_levels_swept - 1);
           if (stp == STP_AGGRESSOR) begin
             stopped = 1;
             break;
@@ -335,6 +349,11 @@ class hsm_tb_book_model;
       if (taken) publish_level(order.instrument, opposite, level);
       if (!taken) break;
     end
+    if (coverage != null)
+      foreach (stp_steps[i])
+        coverage.sample_stp(stp, stp_steps[i] == 0 ? STP_FIRST_LEVEL :
+                                 stp_steps[i] == last_levels_swept - 1 ? STP_LAST_LEVEL : STP_INNER_LEVEL,
+                            last_levels_swept);
     return stopped;
   endfunction
 
@@ -343,7 +362,11 @@ class hsm_tb_book_model;
     bit stopped = 0;
     last_fills = 0;
     if (match) begin
-      if (tif == TIF_FOK && fok_available(order, stp) < order.open) begin
+      int available = tif == TIF_FOK ? fok_available(order, stp) : 0;
+      if (tif == TIF_FOK && coverage != null)
+        coverage.sample_fok(available < order.open ? FOK_SHORT : available == order.open ? FOK_EXACT : FOK_OVER,
+                            available > fok_shown);
+      if (tif == TIF_FOK && available < order.open) begin
         int quantity = order.open;
         order.cancelled += quantity;
         order.open = 0;
@@ -392,10 +415,13 @@ class hsm_tb_book_model;
       if (lane.never_used < config_.lane_slots) begin
         order.slot = lane.never_used++;
         order.gen  = 0;
+        if (coverage != null) coverage.sample_slot(SLOT_FRESH);
       end else if (lane.free_queue.size() > 0) begin
         order.slot = lane.free_queue.pop_front();
         order.gen  = lane.generation[order.slot];
+        if (coverage != null) coverage.sample_slot(SLOT_FREE_QUEUE);
       end else begin
+        if (coverage != null) coverage.sample_slot(SLOT_EXHAUSTED);
         reject(msg, R_NO_FREE_SLOT);
         return;
       end
@@ -415,11 +441,13 @@ class hsm_tb_book_model;
   function hsm_tb_order find_order(msg_t msg, int lane_index);
     hsm_tb_lane_state lane = lanes[lane_index];
     int slot = id_slot(msg.order_id);
-    if (msg.order_id[25]) return null;
-    if (slot >= config_.lane_slots) return null;
-    if (!lane.slots.exists(slot)) return null;
-    if (lane.slots[slot].gen != id_gen(msg.order_id)) return null;
-    return lane.slots[slot];
+    int outcome = LOOKUP_FOUND;
+    if (msg.order_id[25]) outcome = LOOKUP_TRANSIENT;
+    else if (slot >= config_.lane_slots) outcome = LOOKUP_BEYOND;
+    else if (!lane.slots.exists(slot)) outcome = LOOKUP_EMPTY;
+    else if (lane.slots[slot].gen != id_gen(msg.order_id)) outcome = LOOKUP_STALE;
+    if (coverage != null) coverage.sample_lookup(outcome);
+    return outcome == LOOKUP_FOUND ? lane.slots[slot] : null;
   endfunction
 
   function bit owner_ok(msg_t msg, hsm_tb_order order, int firm, bit priv_firm);
@@ -540,6 +568,46 @@ class hsm_tb_book_model;
         surplus = supply[p] > demand[p];
       end
     end
+    if (coverage != null) note_price_rule(instrument, demand, supply, volume, imbalance, best_distance);
+  endfunction
+
+  // Rule that decided the price. The specification rules out levels of
+  // minimum imbalance that are not one range and a tie at the nearest
+  // distance, so the model fails on either.
+  function void note_price_rule(int instrument, longint demand[LEVELS], longint supply[LEVELS], longint volume,
+                                longint imbalance, longint best_distance);
+    int by_volume = 0, by_imbalance = 0, by_distance = 0;
+    int low = LEVELS, high = -1;
+    int rule, place;
+    longint reference_level = longint'(reference[instrument]) - longint'(config_.instr_base[instrument]);
+    for (int p = 0; p < LEVELS; p++) begin
+      longint executable = demand[p] < supply[p] ? demand[p] : supply[p];
+      longint difference = demand[p] > supply[p] ? demand[p] - supply[p] : supply[p] - demand[p];
+      longint distance = longint'(p) > reference_level ? longint'(p) - reference_level : reference_level - longint'(p);
+      if (volume == 0 || executable != volume) continue;
+      by_volume++;
+      if (difference != imbalance) continue;
+      by_imbalance++;
+      if (p < low) low = p;
+      if (p > high) high = p;
+      if (distance == best_distance) by_distance++;
+    end
+    if (volume == 0) rule = RULE_NONE;
+    else if (by_volume == 1) rule = RULE_VOLUME;
+    else if (by_imbalance == 1) rule = RULE_IMBALANCE;
+    else if (by_distance == 1) rule = RULE_REFERENCE;
+    else rule = RULE_LOWER;
+    if (rule == RULE_LOWER || (volume != 0 && by_imbalance != high - low + 1)) begin
+      $error("model: instrument %0d, %0d levels of minimum imbalance in %0d to %0d, %0d at the nearest distance",
+             instrument, by_imbalance, low, high, by_distance);
+      errors++;
+    end
+    if (reference_level < 0) place = REF_BELOW_BAND;
+    else if (reference_level < low) place = REF_BELOW_RANGE;
+    else if (reference_level <= high) place = REF_IN_RANGE;
+    else if (reference_level < LEVELS) place = REF_ABOVE_RANGE;
+    else place = REF_ABOVE_BAND;
+    if (coverage != null) coverage.sample_price_rule(rule, place);
   endfunction
 
   // One side of a fill: the order leaves, or an iceberg refreshes at the tail

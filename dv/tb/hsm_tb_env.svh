@@ -62,6 +62,7 @@ class hsm_tb_env;
   hsm_tb_coverage        coverage;
   int errors;
   int mismatch_limit = 10;
+  int reset_busy_cycles = 16;
 
   // Release order found by the last check, as queue indices
   int released[$];
@@ -90,6 +91,8 @@ class hsm_tb_env;
     sequencer = new(config_);
     book = new(config_);
     coverage = new();
+    sequencer.coverage = coverage;
+    book.coverage = coverage;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -111,11 +114,30 @@ class hsm_tb_env;
     join_none
   endtask
 
-  // Port-level views of full queues and backpressure
+  // Port-level views of full queues, backpressure and resets. A reset
+  // finds an interface busy when it carried a beat or a burst in any of the
+  // last reset_busy_cycles cycles.
   task watch_ports();
+    bit running = 0;
+    longint ports_seen = -1, outputs_seen = -1, journal_seen = -1;
     forever begin
       @(sys.monitor_cb);
-      if (!sys.monitor_cb.rst_n) continue;
+      if (!sys.monitor_cb.rst_n) begin
+        if (running)
+          coverage.sample_reset(sys.monitor_cb.cycle - ports_seen <= reset_busy_cycles,
+                                sys.monitor_cb.cycle - outputs_seen <= reset_busy_cycles,
+                                sys.monitor_cb.cycle - journal_seen <= reset_busy_cycles);
+        running = 0;
+        ports_seen = -1;
+        outputs_seen = -1;
+        journal_seen = -1;
+        continue;
+      end
+      running = 1;
+      foreach (ports[p]) if (ports[p].driving) ports_seen = sys.monitor_cb.cycle;
+      if (report_vif.sink_cb.tvalid === 1'b1 || md_vif.sink_cb.tvalid === 1'b1) outputs_seen = sys.monitor_cb.cycle;
+      if (dram.outstanding != 0 || axi_vif.subordinate_cb.awvalid === 1'b1 || axi_vif.subordinate_cb.wvalid === 1'b1)
+        journal_seen = sys.monitor_cb.cycle;
       foreach (ports[p])
         if (ports[p].driving && !ports[p].vif.source_cb.tready) coverage.sample_port_full(p);
       if (report_vif.sink_cb.tvalid && !report_monitor.ready) coverage.sample_backpressure(0);
@@ -303,6 +325,7 @@ class hsm_tb_env;
       foreach (released[n]) release_cycles.push_back(first_cycle.exists(n) ? first_cycle[n] : 64'h7FFF_FFFF_FFFF_FFFF);
       sequencer.mark_late_candidates(released, release_cycles);
       sequencer.check_late(released, released_late);
+      sequencer.cover_releases(released, release_cycles);
     end
 
     // Book in release order

@@ -55,6 +55,24 @@ class hsm_tb_coverage;
   bit auction_cross;
   bit auction_side;
 
+  // Corner cases, sampled by the models and the reset monitor
+  int stp_mode;
+  int stp_position;
+  int sweep_levels;
+  int fok_outcome;
+  bit fok_hidden;
+  int lookup_outcome;
+  int slot_source;
+  int release_lag;
+  int kill_source;
+  bit kill_throttled;
+  int throttle_kind;
+  int price_rule;
+  int reference_place;
+  bit reset_ports;
+  bit reset_outputs;
+  bit reset_journal;
+
   covergroup message_cg;
     kind_cp: coverpoint message_kind {
       bins add = {MSG_ADD};
@@ -127,6 +145,115 @@ class hsm_tb_coverage;
     }
   endgroup
 
+  covergroup sweep_stp_cg;
+    mode_cp: coverpoint stp_mode {
+      bins aggressor = {STP_AGGRESSOR};
+      bins resting = {STP_RESTING};
+      bins both = {STP_BOTH};
+    }
+    position_cp: coverpoint stp_position {
+      bins first = {STP_FIRST_LEVEL};
+      bins inner = {STP_INNER_LEVEL};
+      bins last = {STP_LAST_LEVEL};
+    }
+    levels_cp: coverpoint sweep_levels iff (stp_position == STP_INNER_LEVEL) {
+      bins several = {[3:255]};
+      bins all = {256};
+    }
+  endgroup
+
+  covergroup fok_cg;
+    outcome_cp: coverpoint fok_outcome {
+      bins shortfall = {FOK_SHORT};
+      bins exact = {FOK_EXACT};
+      bins surplus = {FOK_OVER};
+    }
+    hidden_cp: coverpoint fok_hidden {
+      bins visible = {0};
+      bins hidden = {1};
+    }
+    outcome_x_hidden: cross outcome_cp, hidden_cp;
+  endgroup
+
+  covergroup lookup_cg;
+    outcome_cp: coverpoint lookup_outcome {
+      bins found = {LOOKUP_FOUND};
+      bins transient = {LOOKUP_TRANSIENT};
+      bins beyond = {LOOKUP_BEYOND};
+      bins empty = {LOOKUP_EMPTY};
+      bins stale = {LOOKUP_STALE};
+    }
+  endgroup
+
+  covergroup slot_cg;
+    source_cp: coverpoint slot_source {
+      bins fresh = {SLOT_FRESH};
+      bins free_queue = {SLOT_FREE_QUEUE};
+      bins exhausted = {SLOT_EXHAUSTED};
+    }
+  endgroup
+
+  covergroup release_cg;
+    lag_cp: coverpoint release_lag {
+      bins skew = {LAG_SKEW};
+      bins stopped = {LAG_STOPPED};
+    }
+  endgroup
+
+  covergroup kill_cg;
+    source_cp: coverpoint kill_source {
+      bins in_band = {0};
+      bins by_register = {1};
+    }
+    throttled_cp: coverpoint kill_throttled {
+      bins clean = {0};
+      bins throttled = {1};
+    }
+    source_x_throttled: cross source_cp, throttled_cp;
+  endgroup
+
+  covergroup throttle_cg;
+    kind_cp: coverpoint throttle_kind {
+      bins add = {MSG_ADD};
+      bins cancel = {MSG_CANCEL};
+      bins replace = {MSG_REPLACE};
+      bins mass_cancel = {MSG_MASS_CANCEL};
+      bins control = {MSG_CONTROL};
+      bins kill = {THROTTLED_KILL};
+    }
+  endgroup
+
+  covergroup price_rule_cg;
+    rule_cp: coverpoint price_rule {
+      bins none = {RULE_NONE};
+      bins volume = {RULE_VOLUME};
+      bins imbalance = {RULE_IMBALANCE};
+      bins reference = {RULE_REFERENCE};
+    }
+    reference_cp: coverpoint reference_place iff (price_rule == RULE_REFERENCE) {
+      bins below_band = {REF_BELOW_BAND};
+      bins below_range = {REF_BELOW_RANGE};
+      bins in_range = {REF_IN_RANGE};
+      bins above_range = {REF_ABOVE_RANGE};
+      bins above_band = {REF_ABOVE_BAND};
+    }
+  endgroup
+
+  covergroup reset_cg;
+    ports_cp: coverpoint reset_ports {
+      bins idle = {0};
+      bins busy = {1};
+    }
+    outputs_cp: coverpoint reset_outputs {
+      bins idle = {0};
+      bins busy = {1};
+    }
+    journal_cp: coverpoint reset_journal {
+      bins idle = {0};
+      bins busy = {1};
+    }
+  endgroup
+
   function new();
     message_cg = new();
     reject_cg = new();
@@ -136,6 +263,15 @@ class hsm_tb_coverage;
     auction_cg = new();
     port_full_cg = new();
     backpressure_cg = new();
+    sweep_stp_cg = new();
+    fok_cg = new();
+    lookup_cg = new();
+    slot_cg = new();
+    release_cg = new();
+    kill_cg = new();
+    throttle_cg = new();
+    price_rule_cg = new();
+    reset_cg = new();
   endfunction
 
   function void sample_message(int kind);
@@ -180,6 +316,57 @@ class hsm_tb_coverage;
   function void sample_backpressure(int stalled_channel);
     channel = stalled_channel;
     backpressure_cg.sample();
+  endfunction
+  function void sample_stp(int mode, int position, int levels);
+    stp_mode = mode;
+    stp_position = position;
+    sweep_levels = levels;
+    sweep_stp_cg.sample();
+  endfunction
+
+  function void sample_fok(int outcome, bit hidden);
+    fok_outcome = outcome;
+    fok_hidden = hidden;
+    fok_cg.sample();
+  endfunction
+
+  function void sample_lookup(int outcome);
+    lookup_outcome = outcome;
+    lookup_cg.sample();
+  endfunction
+
+  function void sample_slot(int source);
+    slot_source = source;
+    slot_cg.sample();
+  endfunction
+
+  function void sample_release(int lag);
+    release_lag = lag;
+    release_cg.sample();
+  endfunction
+
+  function void sample_kill(int source, bit throttled);
+    kill_source = source;
+    kill_throttled = throttled;
+    kill_cg.sample();
+  endfunction
+
+  function void sample_throttle(int kind);
+    throttle_kind = kind;
+    throttle_cg.sample();
+  endfunction
+
+  function void sample_price_rule(int rule, int place);
+    price_rule = rule;
+    reference_place = place;
+    price_rule_cg.sample();
+  endfunction
+
+  function void sample_reset(bit ports, bit outputs, bit journal);
+    reset_ports = ports;
+    reset_outputs = outputs;
+    reset_journal = journal;
+    reset_cg.sample();
   endfunction
 endclass
 

@@ -2,6 +2,8 @@
 // hsm_tb_sequencer_model.svh : ingress checks, ordering keys and release check
 // ============================================================================
 
+typedef class hsm_tb_coverage;
+
 // ----------------------------------------------------------------------------
 // Tables and register settings shared by the models
 // ----------------------------------------------------------------------------
@@ -121,6 +123,16 @@ class hsm_tb_sequencer_model;
   int heartbeats_dropped;
   int injected_below_frontier;
   int errors;
+  hsm_tb_coverage coverage;
+
+  // Watermark of each port after each of its beats, by handshake cycle
+  longint mark_cycle[PORTS][$];
+  logic [63:0] mark_value[PORTS][$];
+
+  // Sessions that have had a THROTTLED verdict, and whether any port was
+  // disabled at run time, which raises its watermark unseen
+  bit throttled_seen[4096];
+  bit ports_toggled;
 
   // Session state as the ports hold it
   bit configured[4096];
@@ -151,6 +163,11 @@ class hsm_tb_sequencer_model;
       interval[s]   = after_engine_reset ? 0 : config_.sess_interval[s];
       depth[s]      = after_engine_reset ? 0 : config_.sess_depth[s];
       tat[s]        = after_engine_reset ? 0 : config_.sess_tat[s];
+      throttled_seen[s] = 0;
+    end
+    foreach (mark_cycle[p]) begin
+      mark_cycle[p].delete();
+      mark_value[p].delete();
     end
     queued.delete();
     by_client.delete();
@@ -160,6 +177,7 @@ class hsm_tb_sequencer_model;
   function void clear_events();
     session_writes.delete();
     apb_kills.delete();
+    ports_toggled = 0;
   endfunction
 
   function void note_session_write(int session, longint cycle);
@@ -243,6 +261,8 @@ class hsm_tb_sequencer_model;
       heartbeats++;
       if (ts_valid) watermark[port] = msg.timestamp;
       else heartbeats_dropped++;
+      mark_cycle[port].push_back(entry.cycle);
+      mark_value[port].push_back(watermark[port]);
       return 0;
     end
 
@@ -262,14 +282,23 @@ class hsm_tb_sequencer_model;
     else if (interval[session] != 0 && !take_token(session, msg.timestamp)) verdict = R_THROTTLED;
 
     // A kill marks its target in port order
-    if (verdict == R_ACCEPTED && msg.kind == MSG_CONTROL && msg.action == ACTION_KILL)
+    if (verdict == R_ACCEPTED && msg.kind == MSG_CONTROL && msg.action == ACTION_KILL) begin
+      if (coverage != null) coverage.sample_kill(0, throttled_seen[msg.order_id[11:0]]);
       killed[msg.order_id[11:0]] = 1;
+    end
+    if (verdict == R_THROTTLED) begin
+      throttled_seen[session] = 1;
+      if (coverage != null)
+        coverage.sample_throttle(msg.kind == MSG_CONTROL && msg.action == ACTION_KILL ? THROTTLED_KILL : int'(msg.kind));
+    end
 
     item.msg        = msg;
     item.port       = port;
     item.verdict    = verdict;
     item.key_ts     = ts_valid ? msg.timestamp : watermark[port];
     watermark[port] = item.key_ts;
+    mark_cycle[port].push_back(entry.cycle);
+    mark_value[port].push_back(watermark[port]);
     item.key        = make_key(item.key_ts, port);
     item.firm       = configured[session] && int'(msg.session[11:8]) == port ? config_.sess_firm[session] : 0;
     item.priv_firm  = configured[session] && config_.sess_priv_firm[session];
@@ -295,6 +324,7 @@ class hsm_tb_sequencer_model;
     msg.order_id  = 32'(target);
     msg.injected  = 1'b1;
     msg.timestamp = watermark[port];
+    if (coverage != null) coverage.sample_kill(1, throttled_seen[target]);
     killed[target] = 1;
     item = '{default: 0};
     item.msg          = msg;
@@ -408,6 +438,35 @@ class hsm_tb_sequencer_model;
         else high = middle;
       end
       if (low > 0 && running[low-1] > queued[m].key) queued[m].must_be_late = 1;
+    end
+  endfunction
+
+  // A released message W went out by the time rule alone when another
+  // enabled port's watermark was below W's timestamp at the release: that
+  // port's queue then held nothing older than W, and its horizon was below
+  // W. The release lies before W's first report, and the watermark only
+  // rises, so the watermark over the beats handed over before that report
+  // bounds it from above. Ports that have handed over nothing since reset
+  // are left out, and so are runs in which a port was disabled.
+  function void cover_releases(int order[$], longint release_cycles[$]);
+    if (coverage == null || ports_toggled) return;
+    foreach (order[n]) begin
+      queued_t item = queued[order[n]];
+      longint lag = 0;
+      if (release_cycles[n] == 64'h7FFF_FFFF_FFFF_FFFF) continue;
+      for (int p = 0; p < PORTS; p++) begin
+        int low = 0;
+        int high = mark_cycle[p].size();
+        if (p == item.port || !config_.port_enable_mask[p]) continue;
+        while (low < high) begin
+          int middle = (low + high) / 2;
+          if (mark_cycle[p][middle] < release_cycles[n]) low = middle + 1;
+          else high = middle;
+        end
+        if (low > 0 && mark_value[p][low-1] < item.key_ts && longint'(item.key_ts - mark_value[p][low-1]) > lag)
+          lag = longint'(item.key_ts - mark_value[p][low-1]);
+      end
+      if (lag > 0) coverage.sample_release(lag > config_.hold_window ? LAG_STOPPED : LAG_SKEW);
     end
   endfunction
 

@@ -332,6 +332,7 @@ class hsm_tb_tests_session extends hsm_tb_tests_auction;
     // A disabled port still injects, and its watermark of 0 is far below
     // the frontier, yet the kill is not late
     env.apb.write(REG_PORT_ENABLE, 16'hFEFF);
+    env.sequencer.ports_toggled = 1;
     apb_kill(unconfigured);
     env.wait_cycles(40);
     env.apb.write(REG_PORT_ENABLE, 16'hFFFF);

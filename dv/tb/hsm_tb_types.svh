@@ -100,6 +100,57 @@ typedef enum int {
   MD_REFERENCE = 5
 } md_kind_e;
 
+// Corner events that the models report to coverage
+typedef enum int {
+  STP_FIRST_LEVEL = 0,
+  STP_INNER_LEVEL = 1,
+  STP_LAST_LEVEL  = 2
+} stp_position_e;
+
+typedef enum int {
+  FOK_SHORT = 0,
+  FOK_EXACT = 1,
+  FOK_OVER  = 2
+} fok_outcome_e;
+
+typedef enum int {
+  LOOKUP_FOUND     = 0,
+  LOOKUP_TRANSIENT = 1,
+  LOOKUP_BEYOND    = 2,
+  LOOKUP_EMPTY     = 3,
+  LOOKUP_STALE     = 4
+} lookup_outcome_e;
+
+typedef enum int {
+  SLOT_FRESH      = 0,
+  SLOT_FREE_QUEUE = 1,
+  SLOT_EXHAUSTED  = 2
+} slot_source_e;
+
+typedef enum int {
+  LAG_SKEW    = 1,
+  LAG_STOPPED = 2
+} release_lag_e;
+
+// A throttled kill is counted apart from other control messages
+localparam int THROTTLED_KILL = 8;
+
+typedef enum int {
+  RULE_NONE      = 0,
+  RULE_VOLUME    = 1,
+  RULE_IMBALANCE = 2,
+  RULE_REFERENCE = 3,
+  RULE_LOWER     = 4
+} price_rule_e;
+
+typedef enum int {
+  REF_BELOW_BAND  = 0,
+  REF_BELOW_RANGE = 1,
+  REF_IN_RANGE    = 2,
+  REF_ABOVE_RANGE = 3,
+  REF_ABOVE_BAND  = 4
+} reference_place_e;
+
 // ----------------------------------------------------------------------------
 // Ingress message, one beat
 // ----------------------------------------------------------------------------
