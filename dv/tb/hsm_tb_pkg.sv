@@ -14,6 +14,7 @@ package hsm_tb_pkg;
   `include "hsm_tb_tests.svh"
   `include "hsm_tb_tests_auction.svh"
   `include "hsm_tb_tests_session.svh"
+  `include "hsm_tb_tests_corner.svh"
   `include "hsm_tb_tests_figures.svh"
 
 endpackage

@@ -90,7 +90,7 @@ typedef struct {
   longint outside;
 } ram_split_t;
 
-class hsm_tb_tests_figures extends hsm_tb_tests_session;
+class hsm_tb_tests_figures extends hsm_tb_tests_corner;
   localparam int HOT_SETTLE_COMMANDS = 200;
   localparam int HOT_TAIL_COMMANDS = 50;
   localparam int ORDER_CYCLES = 4;
