@@ -42,7 +42,7 @@ The following table lists the components.
    ``hsm_tb_sequencer_model`` Ingress checks, ordering keys, release check
    ``hsm_tb_book_model``      Router, lanes and merger: every report, update,
                               order ID and channel sequence number
-   ``hsm_tb_coverage``        Covergroups on the port-level events
+   ``hsm_tb_coverage``        Covergroups on port-level and model events
    ========================== ================================================
 
 The tests use the reduced size (``LANE_INSTRUMENTS`` 64, ``LANE_SLOTS``
@@ -155,7 +155,7 @@ the list and is tracked as a known issue.
    top_fair_sequencing          Use case 2, late arrivals, a port  late flags, time jump past 2^31   pass
                                 silent across a 2^31 ns jump
    top_replay                   Use case 3                         report, update, journal identity  pass
-   top_reset_traffic            Reset in mid-traffic, first-cycle  reset under traffic               pass
+   top_reset_traffic            Reset in mid-traffic, first-cycle  ``reset_cg``, every bin busy      pass
                                 access, random start state
    top_performance              Targets 1 to 3                     printed figures                   pass
    top_review_reject_timestamp  Rejected message keeps its         no late flag under two orders     pass
@@ -167,20 +167,29 @@ the list and is tracked as a known issue.
                                 iceberg quantity in range
    top_journal_error_retry      Two failing bursts outstanding,    JRN_STATUS, JRN_COMMIT            pass
                                 then retry
-   top_corner_store             Exhausted store, stale cancel      NO_FREE_SLOT, generation reuse    pass
-                                after reuse and after IOC churn
-   top_corner_sweep             Sweep of 256 levels with STP       levels swept 256, STP_RESTING     pass
-   top_corner_silent_port       A port whose heartbeats stop       time-rule releases                pass
+   top_corner_store             Exhausted store, stale cancel      NO_FREE_SLOT, ``slot_cg``,        pass
+                                after reuse and after IOC churn    ``lookup_cg`` stale
+   top_corner_sweep             Sweep of 256 levels with STP       ``sweep_stp_cg`` inner STP in a   pass
+                                                                   sweep of all 256 levels
+   top_corner_silent_port       A port whose heartbeats stop       ``release_cg`` stopped            pass
    top_corner_mass_refill       Empty mass cancel, then an add     free-queue allocation             pass
                                 from the free queue
    top_corner_mass_full         Mass cancel of 3,996 orders, the   MASS cancels, priority kept       pass
                                 other session keeps its place
+   top_corner_fok_hidden        FOK equal to visible plus hidden   ``fok_cg``, every outcome with    pass
+                                quantity, one more, visible only   and without hidden quantity
+   top_corner_order_ids         Cancel and replace naming a slot   ``lookup_cg`` beyond, empty,      pass
+                                beyond LANE_SLOTS, an empty slot   transient
+                                and a transient ID
+   top_corner_kill_throttle     Kill and throttle on one session,  ``kill_cg`` throttled bins,       pass
+                                in-band and by KILL_SESSION,       ``throttle_cg`` mass cancel and
+                                throttled mass cancel and control  control
    top_auction                  Use case 4, two opens, a halt, an  auction updates                   pass
                                 all-instruments close and reopen
    top_auction_no_cross         No cross, one side empty, empty    zero-volume auction updates       pass
                                 book
-   top_auction_ties             Tied volume, tied imbalance,       deciding rule of the price        pass
-                                reference inside the tie, outside
+   top_auction_ties             Tied volume, tied imbalance,       ``price_rule_cg`` imbalance and   pass
+                                reference inside the tie, outside  reference, every reference place
                                 the band and outside the crossed
                                 range
    top_auction_edges            Crossing at levels 0 and 255,      uncross price at the band edges   pass
@@ -349,11 +358,8 @@ In ``auction_random_nogap`` the longest uncross, a book of 64 quads on
 both passes, took 148 cycles from ``start`` to ``result_valid``, as the
 unit specification states.
 
-Rule 4 of the price rule (the lower price) never decides in practice. The
-levels left by the first two rules form one contiguous range, because
-``V`` is largest on a contiguous range and ``|D − S|`` falls and then rises
-across it, so an integer reference never has two levels at equal distance.
-The model still applies the rule, and the tests count which rule decided.
+The model still applies the fourth rule of the price (the lower price),
+although no book lets it decide (see Coverage, Price rule).
 
 Coverage
 ========
@@ -367,6 +373,89 @@ coverage report or from Verilator's coverage files. The auction tests
 were run in the simulator only and have not been built under Verilator, so
 no line or branch coverage of ``hsm_auction`` or of the lane's uncross has
 been measured.
+
+Corner cases
+------------
+
+The covergroups in the following table cover the corner cases of the
+requirements. Each is sampled where the reference model or the reset
+monitor meets the event, never where the stimulus is sent, and
+``dv/coverage/cover_points.txt`` lists them as planned cover points.
+
+.. table:: Corner-case covergroups
+
+   ================= ============================ ================================ ==========================
+   Covergroup        Sampled at                   Bins                             Corner bin hit by
+   ================= ============================ ================================ ==========================
+   ``sweep_stp_cg``  Book model, every STP        mode (3), level of the firing    top_corner_sweep
+                     firing in a sweep            among those swept (first, inner,
+                                                  last), levels swept around an
+                                                  inner firing (3 to 255, all 256)
+   ``fok_cg``        Book model, every FOK check  shortfall, exact or surplus,     top_corner_fok_hidden
+                                                  crossed with hidden quantity
+   ``lookup_cg``     Book model, order lookup of  found, transient, slot beyond    top_corner_store
+                     every cancel and replace     LANE_SLOTS, empty slot, stale
+                                                  generation
+   ``slot_cg``       Book model, every resting    never-used slot, free queue,     top_corner_store
+                     add                          exhausted
+   ``release_cg``    Sequencer model, every       lagging port inside the window,  top_corner_silent_port
+                     release that only the time   lagging port stopped beyond it
+                     rule allows
+   ``kill_cg``       Sequencer model, every kill  in-band or KILL_SESSION, crossed top_corner_kill_throttle
+                     applied                      with a target throttled before
+   ``throttle_cg``   Sequencer model, every       add, cancel, replace, mass       top_corner_kill_throttle
+                     THROTTLED verdict            cancel, kill, other control
+   ``price_rule_cg`` Book model, every uncross    deciding rule (none, volume,     top_auction_ties
+                                                  imbalance, reference), place of
+                                                  the reference when it decides
+   ``reset_cg``      Reset monitor, every reset   ports, outputs, journal, each    top_reset_traffic
+                     entered                      idle or busy
+   ================= ============================ ================================ ==========================
+
+An STP firing is at an inner level when that level is neither the first
+nor the last that the sweep reaches. A lookup is stale when the slot holds
+an order of another generation, so the slot has been reused, and empty
+when it holds none.
+
+A release is taken to need the time rule when another enabled port's
+watermark is below the released message's timestamp. The watermark used
+is that of the beats the port handed over before the message's first
+report. It bounds the watermark at the release from above, because the
+release comes earlier and a watermark never falls, so a release that the
+horizon rule could have made is never counted. The lagging port has
+stopped when it lags by more than HOLD_WINDOW. Ports that have handed over
+nothing since reset are left out, and so are runs in which a port is
+disabled, because a re-enabled port's watermark is raised unseen.
+
+A reset finds an interface busy when it carried a beat or a burst in any
+of the 16 cycles before ``rst_n`` fell.
+
+Every bin was seen hit in the simulator by at least one test of
+``dv/tests/tests.list``, with the corner bin hit by the test named in the
+table. The corner bins have not yet been read back from Verilator's
+coverage files.
+
+Price rule
+----------
+
+The fourth rule of the price (the lower price) can never decide, so
+``price_rule_cg`` has no bin for it. ``D`` never rises and ``S`` never
+falls from one level to the next, so ``D − S`` never rises. Let k be the
+first level where ``D ≤ S``. Below k, ``V = S`` and never falls, and from
+k on, ``V = D`` and never rises. ``V`` therefore rises to its maximum and
+then falls, and the levels of maximum volume form one unbroken range. On
+that range ``|D − S|`` falls while ``D − S`` is positive and rises after
+it, so the levels of minimum imbalance also form one unbroken range.
+
+Let r be the reference price less the band base. It is an integer, because
+prices are whole ticks. Two levels p < q at equal distance from r have
+r = (p + q) / 2. When p + q is odd, r is not an integer. When it is even,
+level r lies between p and q, so it is also in the range, at distance 0,
+and p and q were not the nearest. The third rule therefore leaves exactly
+one level for every book and every reference, inside the band or not.
+The model checks both steps on every uncross, and the test fails when the
+levels of minimum imbalance are not one range or the third rule leaves
+more than one level.
 
 Results
 =======
