@@ -430,10 +430,13 @@ disabled, because a re-enabled port's watermark is raised unseen.
 A reset finds an interface busy when it carried a beat or a burst in any
 of the 16 cycles before ``rst_n`` fell.
 
-Every bin was seen hit in the simulator by at least one test of
-``dv/tests/tests.list``, with the corner bin hit by the test named in the
-table. The corner bins have not yet been read back from Verilator's
-coverage files.
+The bins were checked by printing every sample in simulator runs of the
+tests named in the Test Plan, a print that is not part of the testbench.
+Every bin is hit by at least one test of ``dv/tests/tests.list``, and the
+corner bin by the test named in the table. Verilator builds these
+covergroups with ``--coverage-user`` and names every bin in its coverage
+file, which was checked on a small harness, but the bins have not yet
+been read back from a Verilator run of the tests.
 
 Price rule
 ----------
@@ -441,11 +444,11 @@ Price rule
 The fourth rule of the price (the lower price) can never decide, so
 ``price_rule_cg`` has no bin for it. ``D`` never rises and ``S`` never
 falls from one level to the next, so ``D − S`` never rises. Let k be the
-first level where ``D ≤ S``. Below k, ``V = S`` and never falls, and from
-k on, ``V = D`` and never rises. ``V`` therefore rises to its maximum and
-then falls, and the levels of maximum volume form one unbroken range. On
-that range ``|D − S|`` falls while ``D − S`` is positive and rises after
-it, so the levels of minimum imbalance also form one unbroken range.
+first level where ``D ≤ S``. Below k, ``V = S``, which never falls, and
+from k on, ``V = D``, which never rises. The levels of maximum volume
+therefore form one unbroken range. On that range ``|D − S|`` never rises
+while ``D − S ≥ 0`` and never falls after, so the levels of minimum
+imbalance also form one unbroken range.
 
 Let r be the reference price less the band base. It is an integer, because
 prices are whole ticks. Two levels p < q at equal distance from r have
