@@ -328,6 +328,8 @@ class hsm_tb_tests;
 
     // Reset while ports, lanes, outputs and journal are busy
     env.report_monitor.ready_percent = 50;
+    for (int i = 0; i < 2000 && env.dram.outstanding == 0; i++) @(env.sys.monitor_cb);
+    expect_true(env.dram.outstanding != 0 && !env.ports_empty(), "reset with a journal burst and port traffic in flight");
     env.sys.drive_cb.rst_n <= 1'b0;
     repeat (12) begin
       @(env.sys.monitor_cb);
