@@ -433,10 +433,13 @@ of the 16 cycles before ``rst_n`` fell.
 The bins were checked by printing every sample in simulator runs of the
 tests named in the Test Plan, a print that is not part of the testbench.
 Every bin is hit by at least one test of ``dv/tests/tests.list``, and the
-corner bin by the test named in the table. Verilator builds these
-covergroups with ``--coverage-user`` and names every bin in its coverage
-file, which was checked on a small harness, but the bins have not yet
-been read back from a Verilator run of the tests.
+corner bin by the test named in the table. The testbench was also built
+with Verilator (``--binary --timing --coverage-user``), and the coverage
+files of the tests named in the table and of ``top_corner_order_ids``
+showed every corner bin hit but the busy journal of ``reset_cg``, which
+``top_reset_traffic`` missed with Verilator's random stream. The test has since waited for a journal burst
+in flight before its reset, and checks that one is, but it has not been
+run under Verilator again.
 
 Price rule
 ----------
