@@ -25,12 +25,18 @@ module hsm_fifo_flop #(
   logic [PTR_W-1:0] read_ptr;
   logic             push;
   logic             pop;
+  logic             drained;
+  logic             read_step;
 
   assign in_ready  = count < COUNT_W'(DEPTH);
   assign out_valid = count != '0;
   assign out_data  = mem[read_ptr];
   assign push      = in_valid && in_ready;
   assign pop       = out_valid && out_ready;
+
+  // Head stays on the last entry taken while the FIFO is empty, so the
+  // output holds its value. The first push then steps past it.
+  assign read_step = pop ? (count != COUNT_W'(1)) || push : push && drained;
 
   // Storage
   always_ff @(posedge clk) begin
@@ -45,12 +51,16 @@ module hsm_fifo_flop #(
       write_ptr <= '0;
       read_ptr  <= '0;
       count     <= '0;
+      drained   <= 1'b0;
     end else begin
       if (push) begin
         write_ptr <= (write_ptr == PTR_W'(DEPTH - 1)) ? '0 : write_ptr + 1'b1;
       end
-      if (pop) begin
+      if (read_step) begin
         read_ptr <= (read_ptr == PTR_W'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
+      end
+      if (push || pop) begin
+        drained <= !push && (count == COUNT_W'(1));
       end
       if (push != pop) begin
         count <= push ? count + 1'b1 : count - 1'b1;
