@@ -741,9 +741,33 @@ module hsm_matcher
     end
   end
 
+  // Trailing stage register
+  // The best-price fields load only with a best write, so that the forward
+  // bus to the ladder holds between writes
   always_ff @(posedge clk) begin
     if (post_load) begin
-      post <= post_n;
+      post.rec_write     <= post_n.rec_write;
+      post.rec_slot      <= post_n.rec_slot;
+      post.rec_mask      <= post_n.rec_mask;
+      post.rec           <= post_n.rec;
+      post.level_write   <= post_n.level_write;
+      post.level_instr   <= post_n.level_instr;
+      post.level_side    <= post_n.level_side;
+      post.level_index   <= post_n.level_index;
+      post.level         <= post_n.level;
+      post.visible_delta <= post_n.visible_delta;
+      post.hidden_delta  <= post_n.hidden_delta;
+      post.sum_event     <= post_n.sum_event;
+      post.best_write    <= post_n.best_write;
+      post.emit          <= post_n.emit;
+      post.evt           <= post_n.evt;
+      post.end_cmd       <= post_n.end_cmd;
+      post.last          <= post_n.last;
+    end
+    if (post_load && post_n.best_write) begin
+      post.best_instr <= post_n.best_instr;
+      post.best_side  <= post_n.best_side;
+      post.best       <= post_n.best;
     end
   end
 
