@@ -7,3 +7,5 @@
 -f rtl/lane/lane_chk.f
 -f rtl/merger/merger_chk.f
 -f rtl/csr/csr_chk.f
+rtl/lib/hsm_hold_chk.sv
+rtl/top/hsm_hold_bind.sv
