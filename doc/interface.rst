@@ -77,8 +77,12 @@ lists them.
    ======================= ===== ========= =========================================
 
 The streams follow AXI4-Stream and AXI4 handshake rules. A source holds its
-valid signal and data stable until the transfer. ``tod`` must never
-decrease and is sampled every cycle.
+valid signal and data stable until the transfer. While its valid is low, an
+output keeps the data of its last transfer: ``rpt_tdata`` and ``rpt_tlast``,
+``md_tdata`` and ``md_tlast``, and the address and data fields of the
+journal AW and W channels. ``apb_prdata`` keeps the data of the last read
+between reads. Before the first transfer after reset these outputs are
+undefined. ``tod`` must never decrease and is sampled every cycle.
 
 The journal port issues only write transactions, with ``awid`` 0,
 ``awburst`` INCR, ``awsize`` 32 bytes, ``awcache`` 0011, ``awprot`` 000,

@@ -262,6 +262,10 @@ the list and is tracked as a known issue.
    top_activity_heartbeats      Target 3, heartbeats only, RAM     printed figures                   pass
                                 part (``make activity`` runs it
                                 on the netlist for the flops)
+   top_hold_open_random         Invalid buses hold their value,    open bus hold cases               fail, known
+                                open cases, four lanes                                               issue
+   top_hold_open_auction        As above with phase changes        open bus hold cases of the        fail, known
+                                                                   uncross                           issue
    ============================ ================================== ================================= =================
 
 The port disable and re-enable rule is tested only at unit level
@@ -354,6 +358,110 @@ levels left by the first two rules form one contiguous range, because
 ``V`` is largest on a contiguous range and ``|D − S|`` falls and then rises
 across it, so an integer reference never has two levels at equal distance.
 The model still applies the rule, and the tests count which rule decided.
+
+Bus hold checks
+---------------
+
+The requirement that invalid buses hold their value is checked by the
+bound checker ``hsm_hold_chk``. It takes a valid, a data bus of ``WIDTH``
+bits and a ``LATENCY`` that delays the valid of a RAM read request to the
+cycle of its result. Its assertion ``a_hold`` states the rule: from the
+cycle after the first cycle with the (delayed) valid high since reset
+ended, in every cycle with the valid low the data equal the data of the
+cycle before. The comparison is a case equality, so data that stay
+unknown pass. The binds are in ``rtl/top/hsm_hold_bind.sv``, which
+``rtl/hsm_chk.f`` lists, so every top-level test runs them. The unit tests
+do not read that list.
+
+The following table gives the buses checked in every top-level test.
+
+.. table:: Buses checked in every top-level test
+
+   ============================== ========================== ================================
+   Bus                            Valid                      Data
+   ============================== ========================== ================================
+   Every ``hsm_fifo_flop`` and    ``out_valid``              ``out_data``
+   ``hsm_fifo_ram`` head
+   ``rpt_t*``, ``md_t*`` and the  ``tvalid``                 ``tdata``, ``tlast``
+   merger streams behind them
+   ``jrn_aw*``                    ``jrn_awvalid``            id, addr, len, size, burst
+   ``jrn_w*``                     ``jrn_wvalid``             data, strb, last
+   ``apb_prdata``                 PSEL, PENABLE, PREADY and  ``apb_prdata``
+                                  not PWRITE
+   Sequencer to journal, router   ``valid``                  ``data``
+   Router to merger order FIFO    ``valid``                  ``entry``
+   Router direct events           ``valid``                  ``evt``
+   Instrument and session table   ``ack`` of a read          ``rdata``
+   reads
+   Settings with a load strobe    ``seq_base_load``,         ``seq_base``, ``jrn_consumer``,
+                                  ``jrn_consumer_load``,     ``kill_session``
+                                  any ``kill_req``
+   Counter strobes                ``late``, ``reject``       ``late_port``, ``reject_reason``
+   Port head to sequencer         ``head_valid``             ``head``
+   Router to lane                 ``valid``                  ``cmd``
+   Lane to merger                 ``valid``                  ``evt``
+   Lane FIFO to matcher           ``in_valid``               ``in_cmd``
+   Matcher to ladder forward      ``forward_best``           instr, side, value
+   Trailing stage                 ``post_valid``             ``post``
+   Other requests and results of  each request, one cycle    its fields
+   the lane's book ports and the  later for a result
+   engine ports
+   ============================== ========================== ================================
+
+Two fixes made these buses hold. An ``hsm_fifo_flop`` that empties leaves
+its read pointer on the entry just taken and steps past it with the next
+push, which holds the report, market-data, lane event and lane command
+buses. The best-price fields of the matcher's trailing stage load only with
+a best write, which holds the forward bus to the ladder.
+
+The buses of the following table still change while their valid is low.
+Their drivers are not yet fixed, so their binds sit in
+``rtl/top/hsm_hold_open_bind.sv``, which only ``top_hold_open_random`` and
+``top_hold_open_auction`` read (``dv/tests/hsm_tb_hold_open.f``). Both
+tests fail and are listed in ``dv/known_issues.txt``.
+
+.. table:: Open bus hold cases
+
+   ============================== ========================================== ======================
+   Bus                            Driver                                     Test
+   ============================== ========================================== ======================
+   Session table request          ``hsm_csr``, ``session_tables[p]`` write,  top_hold_open_random
+                                  addr, wdata
+   Instrument table request       ``hsm_csr``, ``instr_table`` write, addr,  top_hold_open_random
+                                  wdata
+   Lane table copy fields         ``hsm_router``, ``lanes[l]`` cfg_local,    top_hold_open_random
+                                  cfg_instrument, cfg_base
+   Sweep result and events        ``hsm_sweep``, ``sweep`` remaining,        top_hold_open_random
+                                  stopped, refused, evt
+   Sweep book requests            ``hsm_sweep``, ``store`` and ``ladder``    top_hold_open_random
+                                  request fields
+   Uncross events and book        ``hsm_uncross``, ``port.evt``, ``store``   top_hold_open_auction
+   requests                       and ``ladder`` request fields
+   ============================== ========================================== ======================
+
+The buses of the following table carry no checker, because a hold register
+would cost more than the toggles it saves. The reasons are also written
+beside the binds.
+
+.. table:: Waived bus hold cases
+
+   ====================== ============================================== ===============================================
+   Class                  Buses                                          Reason
+   ====================== ============================================== ===============================================
+   Lane book requests     Every request of the lane's store and ladder   About 490 flops a lane and a 2:1 mux on every
+                          ports, and the requests of the matcher's own   field, which would put the late request
+                          and cancel ports named in the bind file        decisions back on the address paths. The RAMs
+                                                                         and flop arrays load only under their enables.
+   Lane book results      Record, quad record, level and quad level      About 1,100 flops a lane. Each engine takes a
+                          results of the lane's store and ladder ports   result only after its own read.
+   Engine outputs         ``cancel.evt``, ``cancel.trail``,              About 1,160 flops a lane. Each consumer loads
+                          ``cancel.move_*``, the matcher's ``out_evt``   only with the valid.
+   Command views          ``cancel.cmd``, ``uncross.cmd`` and the sweep  The matcher's command and aggressor registers,
+                          aggressor fields                               which change once per command.
+   ====================== ============================================== ===============================================
+
+The order entry ports and the journal B channel are driven by the
+testbench and are not checked.
 
 Coverage
 ========
