@@ -41,9 +41,7 @@ module hsm_hold_chk #(
 
   // X to X counts as held, so case equality
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) seen && !data_valid |-> data === $past(
-      data
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) seen && !data_valid |-> data === $past(data))
   else $error("%m: bus data changes while its valid is low");
 
 endmodule

@@ -276,7 +276,7 @@ bind hsm_matcher hsm_hold_chk #(
 // Order store requests and results
 
 bind hsm_lane hsm_hold_chk #(
-    .WIDTH(1),
+    .WIDTH  (1),
     .LATENCY(1)
 ) u_hold_store_flag_result (
     .clk  (clk),
@@ -295,7 +295,7 @@ bind hsm_lane hsm_hold_chk #(
 );
 
 bind hsm_lane hsm_hold_chk #(
-    .WIDTH(hsm_lane_pkg::SCAN_ROW_W),
+    .WIDTH  (hsm_lane_pkg::SCAN_ROW_W),
     .LATENCY(1)
 ) u_hold_store_scan_bits (
     .clk  (clk),
@@ -307,7 +307,7 @@ bind hsm_lane hsm_hold_chk #(
 // Price ladder requests and results
 
 bind hsm_lane hsm_hold_chk #(
-    .WIDTH(2 + hsm_pkg::LEVEL_W + hsm_pkg::NUM_LEVELS),
+    .WIDTH  (2 + hsm_pkg::LEVEL_W + hsm_pkg::NUM_LEVELS),
     .LATENCY(1)
 ) u_hold_ladder_row_result (
     .clk  (clk),
@@ -317,7 +317,7 @@ bind hsm_lane hsm_hold_chk #(
 );
 
 bind hsm_lane hsm_hold_chk #(
-    .WIDTH($bits(hsm_lane_pkg::lane_instr_t)),
+    .WIDTH  ($bits(hsm_lane_pkg::lane_instr_t)),
     .LATENCY(1)
 ) u_hold_ladder_table_entry (
     .clk  (clk),
@@ -371,10 +371,18 @@ bind hsm_matcher hsm_hold_chk #(
 bind hsm_matcher hsm_hold_chk #(
     .WIDTH(4 + hsm_pkg::LOCAL_INSTR_W + 1 + 4 * hsm_pkg::LEVEL_W)
 ) u_hold_own_ladder_quad (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
     .valid(own_ladder.quad_read),
-    .data ({own_ladder.quad_mask, own_ladder.quad_instr, own_ladder.quad_side, own_ladder.quad_level[0], own_ladder.quad_level[1], own_ladder.quad_level[2], own_ladder.quad_level[3]})
+    .data({
+      own_ladder.quad_mask,
+      own_ladder.quad_instr,
+      own_ladder.quad_side,
+      own_ladder.quad_level[0],
+      own_ladder.quad_level[1],
+      own_ladder.quad_level[2],
+      own_ladder.quad_level[3]
+    })
 );
 
 bind hsm_matcher hsm_hold_chk #(
@@ -400,28 +408,43 @@ bind hsm_matcher hsm_hold_chk #(
 bind hsm_matcher hsm_hold_chk #(
     .WIDTH(hsm_pkg::LOCAL_INSTR_W + 1 + hsm_pkg::LEVEL_W + $bits(hsm_lane_pkg::level_t))
 ) u_hold_cancel_ladder_write (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
     .valid(cancel_ladder.write),
-    .data ({cancel_ladder.write_instr, cancel_ladder.write_side, cancel_ladder.write_level, cancel_ladder.write_entry})
+    .data({
+      cancel_ladder.write_instr,
+      cancel_ladder.write_side,
+      cancel_ladder.write_level,
+      cancel_ladder.write_entry
+    })
 );
 
 bind hsm_matcher hsm_hold_chk #(
     .WIDTH(4 + hsm_pkg::LOCAL_INSTR_W + 1 + 4 * hsm_pkg::LEVEL_W)
 ) u_hold_cancel_ladder_quad (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
     .valid(cancel_ladder.quad_read),
-    .data ({cancel_ladder.quad_mask, cancel_ladder.quad_instr, cancel_ladder.quad_side, cancel_ladder.quad_level[0], cancel_ladder.quad_level[1], cancel_ladder.quad_level[2], cancel_ladder.quad_level[3]})
+    .data({
+      cancel_ladder.quad_mask,
+      cancel_ladder.quad_instr,
+      cancel_ladder.quad_side,
+      cancel_ladder.quad_level[0],
+      cancel_ladder.quad_level[1],
+      cancel_ladder.quad_level[2],
+      cancel_ladder.quad_level[3]
+    })
 );
 
 bind hsm_matcher hsm_hold_chk #(
     .WIDTH(hsm_pkg::LOCAL_INSTR_W + 1 + $bits(hsm_lane_pkg::best_t))
 ) u_hold_cancel_ladder_best (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
     .valid(cancel_ladder.best_write),
-    .data ({cancel_ladder.best_write_instr, cancel_ladder.best_write_side, cancel_ladder.best_write_value})
+    .data({
+      cancel_ladder.best_write_instr, cancel_ladder.best_write_side, cancel_ladder.best_write_value
+    })
 );
 
 // ============================================================================

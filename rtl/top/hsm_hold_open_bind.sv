@@ -29,7 +29,9 @@ bind hsm_top hsm_hold_chk #(
 // ============================================================================
 
 bind hsm_ingress hsm_hold_chk #(
-    .WIDTH(1 + hsm_pkg::LOCAL_SESSION_W + hsm_pkg::SESSION_ENTRY_W + $bits(hsm_pkg::session_flags_t))
+    .WIDTH(1 + hsm_pkg::LOCAL_SESSION_W + hsm_pkg::SESSION_ENTRY_W + $bits(
+        hsm_pkg::session_flags_t
+    ))
 ) u_hold_session_request (
     .clk  (clk),
     .rst_n(rst_n),
@@ -131,19 +133,32 @@ bind hsm_matcher hsm_hold_chk #(
 bind hsm_matcher hsm_hold_chk #(
     .WIDTH(hsm_pkg::LOCAL_INSTR_W + 1 + hsm_pkg::LEVEL_W + $bits(hsm_lane_pkg::level_t))
 ) u_hold_sweep_ladder_write (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
     .valid(sweep_ladder.write),
-    .data ({sweep_ladder.write_instr, sweep_ladder.write_side, sweep_ladder.write_level, sweep_ladder.write_entry})
+    .data({
+      sweep_ladder.write_instr,
+      sweep_ladder.write_side,
+      sweep_ladder.write_level,
+      sweep_ladder.write_entry
+    })
 );
 
 bind hsm_matcher hsm_hold_chk #(
     .WIDTH(4 + hsm_pkg::LOCAL_INSTR_W + 1 + 4 * hsm_pkg::LEVEL_W)
 ) u_hold_sweep_ladder_quad (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
     .valid(sweep_ladder.quad_read),
-    .data ({sweep_ladder.quad_mask, sweep_ladder.quad_instr, sweep_ladder.quad_side, sweep_ladder.quad_level[0], sweep_ladder.quad_level[1], sweep_ladder.quad_level[2], sweep_ladder.quad_level[3]})
+    .data({
+      sweep_ladder.quad_mask,
+      sweep_ladder.quad_instr,
+      sweep_ladder.quad_side,
+      sweep_ladder.quad_level[0],
+      sweep_ladder.quad_level[1],
+      sweep_ladder.quad_level[2],
+      sweep_ladder.quad_level[3]
+    })
 );
 
 bind hsm_matcher hsm_hold_chk #(
@@ -158,19 +173,23 @@ bind hsm_matcher hsm_hold_chk #(
 bind hsm_matcher hsm_hold_chk #(
     .WIDTH(1 + hsm_pkg::LOCAL_INSTR_W + 1 + hsm_pkg::LEVEL_W)
 ) u_hold_sweep_ladder_bit (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
     .valid(sweep_ladder.bit_write),
-    .data ({sweep_ladder.bit_value, sweep_ladder.bit_instr, sweep_ladder.bit_side, sweep_ladder.bit_level})
+    .data({
+      sweep_ladder.bit_value, sweep_ladder.bit_instr, sweep_ladder.bit_side, sweep_ladder.bit_level
+    })
 );
 
 bind hsm_matcher hsm_hold_chk #(
     .WIDTH(hsm_pkg::LOCAL_INSTR_W + 1 + $bits(hsm_lane_pkg::best_t))
 ) u_hold_sweep_ladder_best (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
     .valid(sweep_ladder.best_write),
-    .data ({sweep_ladder.best_write_instr, sweep_ladder.best_write_side, sweep_ladder.best_write_value})
+    .data({
+      sweep_ladder.best_write_instr, sweep_ladder.best_write_side, sweep_ladder.best_write_value
+    })
 );
 
 // Uncross book requests
@@ -223,19 +242,32 @@ bind hsm_matcher hsm_hold_chk #(
 bind hsm_matcher hsm_hold_chk #(
     .WIDTH(hsm_pkg::LOCAL_INSTR_W + 1 + hsm_pkg::LEVEL_W + $bits(hsm_lane_pkg::level_t))
 ) u_hold_uncross_ladder_write (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
     .valid(uncross_ladder.write),
-    .data ({uncross_ladder.write_instr, uncross_ladder.write_side, uncross_ladder.write_level, uncross_ladder.write_entry})
+    .data({
+      uncross_ladder.write_instr,
+      uncross_ladder.write_side,
+      uncross_ladder.write_level,
+      uncross_ladder.write_entry
+    })
 );
 
 bind hsm_matcher hsm_hold_chk #(
     .WIDTH(4 + hsm_pkg::LOCAL_INSTR_W + 1 + 4 * hsm_pkg::LEVEL_W)
 ) u_hold_uncross_ladder_quad (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
     .valid(uncross_ladder.quad_read),
-    .data ({uncross_ladder.quad_mask, uncross_ladder.quad_instr, uncross_ladder.quad_side, uncross_ladder.quad_level[0], uncross_ladder.quad_level[1], uncross_ladder.quad_level[2], uncross_ladder.quad_level[3]})
+    .data({
+      uncross_ladder.quad_mask,
+      uncross_ladder.quad_instr,
+      uncross_ladder.quad_side,
+      uncross_ladder.quad_level[0],
+      uncross_ladder.quad_level[1],
+      uncross_ladder.quad_level[2],
+      uncross_ladder.quad_level[3]
+    })
 );
 
 bind hsm_matcher hsm_hold_chk #(
@@ -250,17 +282,26 @@ bind hsm_matcher hsm_hold_chk #(
 bind hsm_matcher hsm_hold_chk #(
     .WIDTH(1 + hsm_pkg::LOCAL_INSTR_W + 1 + hsm_pkg::LEVEL_W)
 ) u_hold_uncross_ladder_bit (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
     .valid(uncross_ladder.bit_write),
-    .data ({uncross_ladder.bit_value, uncross_ladder.bit_instr, uncross_ladder.bit_side, uncross_ladder.bit_level})
+    .data({
+      uncross_ladder.bit_value,
+      uncross_ladder.bit_instr,
+      uncross_ladder.bit_side,
+      uncross_ladder.bit_level
+    })
 );
 
 bind hsm_matcher hsm_hold_chk #(
     .WIDTH(hsm_pkg::LOCAL_INSTR_W + 1 + $bits(hsm_lane_pkg::best_t))
 ) u_hold_uncross_ladder_best (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
     .valid(uncross_ladder.best_write),
-    .data ({uncross_ladder.best_write_instr, uncross_ladder.best_write_side, uncross_ladder.best_write_value})
+    .data({
+      uncross_ladder.best_write_instr,
+      uncross_ladder.best_write_side,
+      uncross_ladder.best_write_value
+    })
 );
