@@ -403,6 +403,10 @@ The following table gives the buses checked in every top-level test.
    Lane FIFO to matcher           ``in_valid``               ``in_cmd``
    Matcher to ladder forward      ``forward_best``           instr, side, value
    Trailing stage                 ``post_valid``             ``post``
+   Uncross to price search        ``quad_valid`` or          side, index, totals
+                                  ``side_end``
+   Price search reference,        ``start``,                 ``ref_level``, price, volume,
+   result                         ``result_valid``           imbalance, flags
    Other requests and results of  each request, one cycle    its fields
    the lane's book ports and the  later for a result
    engine ports

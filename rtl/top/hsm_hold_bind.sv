@@ -448,6 +448,39 @@ bind hsm_matcher hsm_hold_chk #(
 );
 
 // ============================================================================
+// Uncross level totals to the price search
+// ============================================================================
+
+bind hsm_auction hsm_hold_chk #(
+    .WIDTH(REF_W)
+) u_hold_reference (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(start),
+    .data (ref_level)
+);
+
+// A side end is a beat of its own
+
+bind hsm_auction hsm_hold_chk #(
+    .WIDTH(1 + QUAD_W + 4 * LEVEL_TOTAL_W)
+) u_hold_quad (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(quad_valid || side_end),
+    .data ({quad_side, quad_index, quad_total})
+);
+
+bind hsm_auction hsm_hold_chk #(
+    .WIDTH(1 + hsm_pkg::LEVEL_W + 2 * CUM_W + 1)
+) u_hold_result (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(result_valid),
+    .data ({crossed, price_level, volume, imbalance, surplus_side})
+);
+
+// ============================================================================
 // Sweep and uncross engines
 // ============================================================================
 
