@@ -452,13 +452,14 @@ beside the binds.
    ====================== ============================================== ===============================================
    Class                  Buses                                          Reason
    ====================== ============================================== ===============================================
-   Lane book requests     Every request of the lane's store and ladder   About 490 flops a lane and a 2:1 mux on every
-                          ports, and the requests of the matcher's own   field, which would put the late request
-                          and cancel ports named in the bind file        decisions back on the address paths. The RAMs
-                                                                         and flop arrays load only under their enables.
+   Lane book requests     Every request of the lane's store and ladder   About 490 flops a lane at the lane ports and a
+                          ports, and the requests of the matcher's own   2:1 mux on every field, which would put the late
+                          and cancel ports named in the bind file        request decisions back on the address paths. The
+                                                                         RAMs and flop arrays load only under their
+                                                                         enables.
    Lane book results      Record, quad record, level and quad level      About 1,100 flops a lane. Each engine takes a
                           results of the lane's store and ladder ports   result only after its own read.
-   Engine outputs         ``cancel.evt``, ``cancel.trail``,              About 1,160 flops a lane. Each consumer loads
+   Engine outputs         ``cancel.evt``, ``cancel.trail``,              About 1,150 flops a lane. Each consumer loads
                           ``cancel.move_*``, the matcher's ``out_evt``   only with the valid.
    Command views          ``cancel.cmd``, ``uncross.cmd`` and the sweep  The matcher's command and aggressor registers,
                           aggressor fields                               which change once per command.

@@ -591,11 +591,12 @@ bind hsm_matcher hsm_hold_chk #(
 // requests and the own ladder read, write, row, bit and best requests, and
 // the cancel store read, write, flag, valid_clear, free, scan and quad
 // requests and cancel ladder read, row, bit and table requests. They are
-// muxes of engine state selected by the owner flags. A hold needs about
-// 490 flops a lane and a 2:1 mux on every field, and that mux would put
-// the late request decisions back on the address paths that the book mux
-// keeps free of them. Every RAM and flop array behind these buses loads
-// only under its own enable, so the toggles end at its input pins.
+// muxes of engine state selected by the owner flags. A hold of the lane
+// ports alone needs about 490 flops a lane and a 2:1 mux on every field,
+// and that mux would put the late request decisions back on the address
+// paths that the book mux keeps free of them. Every RAM and flop array
+// behind these buses loads only under its own enable, so the toggles end at
+// its input pins.
 
 // Lane book results
 // read_record, quad_records, read_entry and quad_entries of hsm_lane,
@@ -605,11 +606,11 @@ bind hsm_matcher hsm_hold_chk #(
 // out by the book mux, and carry no checker of their own.
 
 // Engine outputs
-// cancel.evt (244 bits), cancel.trail (591), cancel.move_* (80) and the
+// cancel.evt (244 bits), cancel.trail (591), cancel.move_* (75) and the
 // matcher event bus out_evt (244) into the lane event FIFO. Each is formed
 // from engine state and default values, and its consumer (event hold
 // register, trailing stage register, aggressor registers, FIFO storage)
-// loads only with the valid. A hold copy costs about 1,160 flops a lane.
+// loads only with the valid. A hold copy costs about 1,150 flops a lane.
 
 // Command views
 // cancel.cmd and uncross.cmd are the matcher command register (247 bits),
