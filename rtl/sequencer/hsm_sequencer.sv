@@ -422,21 +422,31 @@ module hsm_sequencer
   end
 
   // Reset is synchronous, so the output is masked in the first reset cycle
-  assign out.valid          = out_valid && rst_n;
-  assign out.data           = out_data;
+  assign out.valid    = out_valid && rst_n;
+  assign out.data     = out_data;
 
   // ==========================================================================
   // Status and counters
   // ==========================================================================
 
-  assign cfg.next_seq       = seq;
-  assign cfg.seq_idle       = !out.valid && !(|head_valid);
+  assign cfg.next_seq = seq;
+  assign cfg.seq_idle = !out.valid && !(|head_valid);
+
+  // Port of the last late release, so that the late port holds between
+  // late strobes
+  logic [PORT_W-1:0] late_port_q;
+
+  always_ff @(posedge clk) begin
+    if (release_now && late) begin
+      late_port_q <= winner;
+    end
+  end
 
   // Release strobes come from the output register, one cycle after the
   // release, so no path runs from the port handshakes to the counters
   assign stat.released      = popped_q;
   assign stat.late          = popped_q && out_data.msg.late;
-  assign stat.late_port     = out_data.port;
+  assign stat.late_port     = late_port_q;
   assign stat.stall_journal = out.valid && !out.journal_ready;
   assign stat.stall_router  = out.valid && !out.router_ready;
 
