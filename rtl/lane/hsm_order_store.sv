@@ -220,9 +220,22 @@ module hsm_order_store
       .empty     (queue_empty)
   );
 
+  // The entry last taken is shown while no slot is free, so the entry bus
+  // holds while a refill of the free queue is in flight
+  free_entry_t alloc_next;
+  free_entry_t alloc_taken;
+
+  assign alloc_next = fresh ? '{slot: SLOT_W'(never_used), gen: '0} : queue_entry;
+
+  always_ff @(posedge clk) begin
+    if (port.alloc_take) begin
+      alloc_taken <= alloc_next;
+    end
+  end
+
   assign port.alloc_valid = fresh || queue_valid;
   assign port.alloc_none  = !fresh && queue_empty;
-  assign port.alloc_entry = fresh ? '{slot: SLOT_W'(never_used), gen: '0} : queue_entry;
+  assign port.alloc_entry = port.alloc_valid ? alloc_next : alloc_taken;
 
   // Slots taken and not yet freed
   always_ff @(posedge clk) begin
