@@ -397,6 +397,7 @@ The following table gives the buses checked in every top-level test.
                                   ``jrn_consumer_load``,     ``kill_session``
                                   any ``kill_req``
    Counter strobes                ``late``, ``reject``       ``late_port``, ``reject_reason``
+   Order store allocation         ``alloc_valid``            ``alloc_entry``
    Port head to sequencer         ``head_valid``             ``head``
    Router to lane                 ``valid``                  ``cmd``
    Lane to merger                 ``valid``                  ``evt``
@@ -412,11 +413,14 @@ The following table gives the buses checked in every top-level test.
    engine ports
    ============================== ========================== ================================
 
-Two fixes made these buses hold. An ``hsm_fifo_flop`` that empties leaves
-its read pointer on the entry just taken and steps past it with the next
-push, which holds the report, market-data, lane event and lane command
-buses. The best-price fields of the matcher's trailing stage load only with
-a best write, which holds the forward bus to the ladder.
+Four fixes made these buses hold, each by a register that loads only on a
+transfer. An ``hsm_fifo_flop`` that empties leaves its read pointer on the
+entry just taken and steps past it with the next push, which holds the
+report, market-data, lane event and lane command buses. The best-price
+fields of the matcher's trailing stage load only with a best write, which
+holds the forward bus to the ladder. The sequencer keeps the port of the
+last late release for ``late_port``. The order store shows the entry last
+taken on ``alloc_entry`` while no slot is free.
 
 The buses of the following table still change while their valid is low.
 Their drivers are not yet fixed, so their binds sit in
