@@ -391,8 +391,8 @@ The following table gives the buses checked in every top-level test.
    Sequencer to journal, router   ``valid``                  ``data``
    Router to merger order FIFO    ``valid``                  ``entry``
    Router direct events           ``valid``                  ``evt``
-   Instrument and session table   ``ack`` of a read          ``rdata``
-   reads
+   Instrument table read,         ``ack`` of a read          ``rdata``, of a session read its
+   session table read                                        flags and token state
    Settings with a load strobe    ``seq_base_load``,         ``seq_base``, ``jrn_consumer``,
                                   ``jrn_consumer_load``,     ``kill_session``
                                   any ``kill_req``
@@ -465,6 +465,10 @@ beside the binds.
                           results of the lane's store and ladder ports   result only after its own read.
    Engine outputs         ``cancel.evt``, ``cancel.trail``,              About 1,150 flops a lane. Each consumer loads
                           ``cancel.move_*``, the matcher's ``out_evt``   only with the valid.
+   Session read entry     Low 64 bits of the session table ``rdata`` of  1,024 flops, a second register in each port, to
+                          each ingress port, which change one cycle      save one change of 64 wires per register read of
+                          before the ack                                 a session. Traffic reuses the session RAM right
+                                                                         after the read, so the entry is captured early.
    Command views          ``cancel.cmd``, ``uncross.cmd`` and the sweep  The matcher's command and aggressor registers,
                           aggressor fields                               which change once per command.
    ====================== ============================================== ===============================================

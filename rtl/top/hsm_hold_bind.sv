@@ -207,13 +207,15 @@ bind hsm_ingress hsm_hold_chk #(
     .data (port.head)
 );
 
+// Flags and token state of a session read. The entry part is waived below.
+
 bind hsm_ingress hsm_hold_chk #(
-    .WIDTH(hsm_pkg::SESSION_ENTRY_W + $bits(hsm_pkg::session_flags_t))
+    .WIDTH(hsm_pkg::SESSION_ENTRY_W + $bits(hsm_pkg::session_flags_t) - CONFIG_W)
 ) u_hold_session_read (
     .clk  (clk),
     .rst_n(rst_n),
     .valid(session_table.ack && !session_table.write),
-    .data (session_table.rdata)
+    .data (session_table.rdata[hsm_pkg::SESSION_ENTRY_W+$bits(hsm_pkg::session_flags_t)-1:CONFIG_W])
 );
 
 // ============================================================================
@@ -611,6 +613,14 @@ bind hsm_matcher hsm_hold_chk #(
 // from engine state and default values, and its consumer (event hold
 // register, trailing stage register, aggressor registers, FIFO storage)
 // loads only with the valid. A hold copy costs about 1,150 flops a lane.
+
+// Session table read entry
+// The low CONFIG_W bits of session_table.rdata in hsm_ingress, the entry
+// words of a session read. They are captured one cycle ahead of the flags
+// and token state, because traffic reuses the session RAM right after the
+// read, so they change one cycle before the ack. A hold needs a second
+// 64-bit register in each of the 16 ports (1,024 flops) to save one change
+// of 64 wires per register read of a session.
 
 // Command views
 // cancel.cmd and uncross.cmd are the matcher command register (247 bits),
