@@ -82,7 +82,8 @@ output keeps the data of its last transfer: ``rpt_tdata`` and ``rpt_tlast``,
 ``md_tdata`` and ``md_tlast``, and the address and data fields of the
 journal AW and W channels. ``apb_prdata`` keeps the data of the last read
 between reads. Before the first transfer after reset these outputs are
-undefined. ``tod`` must never decrease and is sampled every cycle.
+undefined. An output channel closed by ACTIVITY with a beat waiting shows
+that beat with its valid low. ``tod`` must never decrease and is sampled every cycle.
 
 The journal port issues only write transactions, with ``awid`` 0,
 ``awburst`` INCR, ``awsize`` 32 bytes, ``awcache`` 0011, ``awprot`` 000,

@@ -382,8 +382,9 @@ The following table gives the buses checked in every top-level test.
    ============================== ========================== ================================
    Every ``hsm_fifo_flop`` and    ``out_valid``              ``out_data``
    ``hsm_fifo_ram`` head
-   ``rpt_t*``, ``md_t*`` and the  ``tvalid``                 ``tdata``, ``tlast``
-   merger streams behind them
+   ``rpt_t*``, ``md_t*`` and the  ``tvalid``, or a beat       ``tdata``, ``tlast``
+   merger streams behind them     waiting behind a closed
+                                  channel enable
    ``jrn_aw*``                    ``jrn_awvalid``            id, addr, len, size, burst
    ``jrn_w*``                     ``jrn_wvalid``             data, strb, last
    ``apb_prdata``                 PSEL, PENABLE, PREADY and  ``apb_prdata``
@@ -473,8 +474,12 @@ beside the binds.
                           aggressor fields                               which change once per command.
    ====================== ============================================== ===============================================
 
-The order entry ports and the journal B channel are driven by the
-testbench and are not checked.
+A report or market-data channel closed by ACTIVITY shows its waiting beat
+at the port with the valid low. A hold register at each port (513 flops
+and a mux on the output data) would save one change per enable clear, so
+the port check skips the cycles in which a beat waits behind a closed
+enable (``top_activity_stall`` reaches them). The order entry ports and the
+journal B channel are driven by the testbench and are not checked.
 
 Coverage
 ========

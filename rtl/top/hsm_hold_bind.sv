@@ -29,13 +29,15 @@ bind hsm_fifo_ram hsm_hold_chk #(
 // ============================================================================
 
 // Execution reports and market data
+// A channel closed by its ACTIVITY enable shows its waiting beat with the
+// valid low, so those cycles are not checked.
 
 bind hsm_top hsm_hold_chk #(
     .WIDTH(hsm_pkg::BEAT_W + 1)
 ) u_hold_rpt (
     .clk  (clk),
     .rst_n(rst_n),
-    .valid(rpt_tvalid),
+    .valid(rpt_tvalid || (report_axis.tvalid && !report_open)),
     .data ({rpt_tdata, rpt_tlast})
 );
 
@@ -44,7 +46,7 @@ bind hsm_top hsm_hold_chk #(
 ) u_hold_md (
     .clk  (clk),
     .rst_n(rst_n),
-    .valid(md_tvalid),
+    .valid(md_tvalid || (md_axis.tvalid && !md_open)),
     .data ({md_tdata, md_tlast})
 );
 
