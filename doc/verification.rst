@@ -274,6 +274,10 @@ the list and is tracked as a known issue.
    top_apb_timing               Register access timing, every      wait states per register group,   pass
                                 register group and both table      session hold-off under line rate
                                 windows, session hold-off bound
+   top_hold_open_random         Invalid buses hold their value,    open bus hold cases               fail, known
+                                open cases, four lanes                                               issue
+   top_hold_open_auction        As above with phase changes        open bus hold cases of the        fail, known
+                                                                   uncross                           issue
    ============================ ================================== ================================= =================
 
 The port disable and re-enable rule is tested only at unit level
@@ -363,6 +367,128 @@ unit specification states.
 
 The model still applies the fourth rule of the price (the lower price),
 although no book lets it decide (see Coverage, Price rule).
+
+Bus hold checks
+---------------
+
+The requirement that invalid buses hold their value is checked by the
+bound checker ``hsm_hold_chk``. It takes a valid, a data bus of ``WIDTH``
+bits and a ``LATENCY`` that delays the valid of a RAM read request to the
+cycle of its result. Its assertion ``a_hold`` states the rule: from the
+cycle after the first cycle with the (delayed) valid high since reset
+ended, in every cycle with the valid low the data equal the data of the
+cycle before. The comparison is a case equality, so data that stay
+unknown pass. The binds are in ``rtl/top/hsm_hold_bind.sv``, which
+``rtl/hsm_chk.f`` lists, so every top-level test runs them. The unit tests
+do not read that list.
+
+The following table gives the buses checked in every top-level test.
+
+.. table:: Buses checked in every top-level test
+
+   ============================== ========================== ================================
+   Bus                            Valid                      Data
+   ============================== ========================== ================================
+   Every ``hsm_fifo_flop`` and    ``out_valid``              ``out_data``
+   ``hsm_fifo_ram`` head
+   ``rpt_t*``, ``md_t*`` and the  ``tvalid``, or a beat       ``tdata``, ``tlast``
+   merger streams behind them     waiting behind a closed
+                                  channel enable
+   ``jrn_aw*``                    ``jrn_awvalid``            id, addr, len, size, burst
+   ``jrn_w*``                     ``jrn_wvalid``             data, strb, last
+   ``apb_prdata``                 PSEL, PENABLE, PREADY and  ``apb_prdata``
+                                  not PWRITE
+   Sequencer to journal, router   ``valid``                  ``data``
+   Router to merger order FIFO    ``valid``                  ``entry``
+   Router direct events           ``valid``                  ``evt``
+   Instrument table read,         ``ack`` of a read          ``rdata``, of a session read its
+   session table read                                        flags and token state
+   Settings with a load strobe    ``seq_base_load``,         ``seq_base``, ``jrn_consumer``,
+                                  ``jrn_consumer_load``,     ``kill_session``
+                                  any ``kill_req``
+   Counter strobes                ``late``, ``reject``       ``late_port``, ``reject_reason``
+   Order store allocation         ``alloc_valid``            ``alloc_entry``
+   Port head to sequencer         ``head_valid``             ``head``
+   Router to lane                 ``valid``                  ``cmd``
+   Lane to merger                 ``valid``                  ``evt``
+   Lane FIFO to matcher           ``in_valid``               ``in_cmd``
+   Matcher to ladder forward      ``forward_best``           instr, side, value
+   Trailing stage                 ``post_valid``             ``post``
+   Uncross to price search        ``quad_valid`` or          side, index, totals
+                                  ``side_end``
+   Price search reference,        ``start``,                 ``ref_level``, price, volume,
+   result                         ``result_valid``           imbalance, flags
+   Other requests and results of  each request, one cycle    its fields
+   the lane's book ports and the  later for a result
+   engine ports
+   ============================== ========================== ================================
+
+Four fixes made these buses hold, each by a register that loads only on a
+transfer. An ``hsm_fifo_flop`` that empties leaves its read pointer on the
+entry just taken and steps past it with the next push, which holds the
+report, market-data, lane event and lane command buses. The best-price
+fields of the matcher's trailing stage load only with a best write, which
+holds the forward bus to the ladder. The sequencer keeps the port of the
+last late release for ``late_port``. The order store shows the entry last
+taken on ``alloc_entry`` while no slot is free.
+
+The buses of the following table still change while their valid is low.
+Their drivers are not yet fixed, so their binds sit in
+``rtl/top/hsm_hold_open_bind.sv``, which only ``top_hold_open_random`` and
+``top_hold_open_auction`` read (``dv/tests/hsm_tb_hold_open.f``). Both
+tests fail and are listed in ``dv/known_issues.txt``.
+
+.. table:: Open bus hold cases
+
+   ============================== ========================================== ======================
+   Bus                            Driver                                     Test
+   ============================== ========================================== ======================
+   Session table request          ``hsm_csr``, ``session_tables[p]`` write,  top_hold_open_random
+                                  addr, wdata
+   Instrument table request       ``hsm_csr``, ``instr_table`` write, addr,  top_hold_open_random
+                                  wdata
+   Lane table copy fields         ``hsm_router``, ``lanes[l]`` cfg_local,    top_hold_open_random
+                                  cfg_instrument, cfg_base
+   Sweep result and events        ``hsm_sweep``, ``sweep`` remaining,        top_hold_open_random
+                                  stopped, refused, evt
+   Sweep book requests            ``hsm_sweep``, ``store`` and ``ladder``    top_hold_open_random
+                                  request fields
+   Uncross events and book        ``hsm_uncross``, ``port.evt``, ``store``   top_hold_open_auction
+   requests                       and ``ladder`` request fields
+   ============================== ========================================== ======================
+
+The buses of the following table carry no checker, because a hold register
+would cost more than the toggles it saves. The reasons are also written
+beside the binds.
+
+.. table:: Waived bus hold cases
+
+   ====================== ============================================== ===============================================
+   Class                  Buses                                          Reason
+   ====================== ============================================== ===============================================
+   Lane book requests     Every request of the lane's store and ladder   About 490 flops a lane at the lane ports and a
+                          ports, and the requests of the matcher's own   2:1 mux on every field, which would put the late
+                          and cancel ports named in the bind file        request decisions back on the address paths. The
+                                                                         RAMs and flop arrays load only under their
+                                                                         enables.
+   Lane book results      Record, quad record, level and quad level      About 1,100 flops a lane. Each engine takes a
+                          results of the lane's store and ladder ports   result only after its own read.
+   Engine outputs         ``cancel.evt``, ``cancel.trail``,              About 1,150 flops a lane. Each consumer loads
+                          ``cancel.move_*``, the matcher's ``out_evt``   only with the valid.
+   Session read entry     Low 64 bits of the session table ``rdata`` of  1,024 flops, a second register in each port, to
+                          each ingress port, which change one cycle      save one change of 64 wires per register read of
+                          before the ack                                 a session. Traffic reuses the session RAM right
+                                                                         after the read, so the entry is captured early.
+   Command views          ``cancel.cmd``, ``uncross.cmd`` and the sweep  The matcher's command and aggressor registers,
+                          aggressor fields                               which change once per command.
+   ====================== ============================================== ===============================================
+
+A report or market-data channel closed by ACTIVITY shows its waiting beat
+at the port with the valid low. A hold register at each port (513 flops
+and a mux on the output data) would save one change per enable clear, so
+the port check skips the cycles in which a beat waits behind a closed
+enable (``top_activity_stall`` reaches them). The order entry ports and the
+journal B channel are driven by the testbench and are not checked.
 
 Coverage
 ========
