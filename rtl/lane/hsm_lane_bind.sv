@@ -2,7 +2,9 @@
 // hsm_lane_bind.sv : checker binds of the lane units
 // ============================================================================
 
-bind hsm_lane hsm_lane_chk u_lane_chk (
+bind hsm_lane hsm_lane_chk #(
+    .LANE_SLOTS(LANE_SLOTS)
+) u_lane_chk (
     .clk(clk),
     .rst_n(rst_n),
     .cmd_valid(cmd.valid),
@@ -85,7 +87,13 @@ bind hsm_lane hsm_lane_chk u_lane_chk (
       u_matcher.cancel_ladder.write,
       u_matcher.uncross_ladder.write,
       u_matcher.post_valid && u_matcher.post.level_write
-    })
+    }),
+    .alloc_take(store.alloc_take),
+    .alloc_slot(store.alloc_entry.slot),
+    .alloc_gen(store.alloc_entry.gen),
+    .free_push(store.free_push),
+    .free_slot(store.free_entry.slot),
+    .free_gen(store.free_entry.gen)
 );
 
 bind hsm_uncross hsm_uncross_chk u_uncross_chk (
@@ -147,15 +155,23 @@ bind hsm_free_queue hsm_free_queue_chk #(
     .words     (words)
 );
 
-bind hsm_order_store hsm_order_store_chk u_store_chk (
+bind hsm_order_store hsm_order_store_chk #(
+    .LANE_SLOTS(LANE_SLOTS)
+) u_store_chk (
     .clk(clk),
     .rst_n(rst_n),
     .alloc_take(port.alloc_take),
     .alloc_valid(port.alloc_valid),
+    .alloc_none(port.alloc_none),
+    .alloc_slot(port.alloc_entry.slot),
+    .alloc_gen(port.alloc_entry.gen),
     .alloc_slot_valid(valid_rows[ROW_W'(port.alloc_entry.slot >> BIT_W)][port.alloc_entry.slot[BIT_W-1:0]]),
     .valid_set(port.valid_set),
     .valid_clear(port.valid_clear),
     .same_slot(port.valid_set_slot == port.valid_clear_slot),
     .free_push(port.free_push),
-    .free_slot_valid (valid_rows[ROW_W'(port.free_entry.slot >> BIT_W)][port.free_entry.slot[BIT_W-1:0]])
+    .free_slot(port.free_entry.slot),
+    .free_gen(port.free_entry.gen),
+    .free_slot_valid (valid_rows[ROW_W'(port.free_entry.slot >> BIT_W)][port.free_entry.slot[BIT_W-1:0]]),
+    .occupancy(occupancy)
 );

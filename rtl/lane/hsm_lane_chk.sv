@@ -4,7 +4,9 @@
 
 module hsm_lane_chk
   import hsm_pkg::*;
-(
+#(
+    parameter int LANE_SLOTS = 4096
+) (
     input logic clk,
     input logic rst_n,
     input logic cmd_valid,
@@ -37,7 +39,13 @@ module hsm_lane_chk
     input logic engine_best_write,
     input logic bit_write_owned,
     input logic order_check,
-    input logic [4:0] order_checks_agree
+    input logic [4:0] order_checks_agree,
+    input logic alloc_take,
+    input logic [SLOT_W-1:0] alloc_slot,
+    input logic [GEN_W-1:0] alloc_gen,
+    input logic free_push,
+    input logic [SLOT_W-1:0] free_slot,
+    input logic [GEN_W-1:0] free_gen
 );
 
   a_command_held :
@@ -120,5 +128,32 @@ module hsm_lane_chk
   a_cancel_start :
   assert property (@(posedge clk) disable iff (!rst_n) cancel_start |-> cancel_idle || cancel_done)
   else $error("cancel engine started while busy");
+
+  // ==========================================================================
+  // Generation step on release
+  // ==========================================================================
+
+  // The store hands a slot back with the generation it was freed with, so
+  // the matcher must free every slot with the generation it was given plus
+  // one. Together with the store's own checks a generation changes on
+  // every reuse.
+  localparam int INDEX_W = $clog2(LANE_SLOTS);
+
+  logic [GEN_W-1:0] given_gen[LANE_SLOTS];
+  logic [GEN_W-1:0] free_given_gen;
+
+  assign free_given_gen = given_gen[free_slot[INDEX_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (alloc_take && (32'(alloc_slot) < LANE_SLOTS)) begin
+      given_gen[alloc_slot[INDEX_W-1:0]] <= alloc_gen;
+    end
+  end
+
+  a_free_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_push && (32'(free_slot) < LANE_SLOTS) |->
+      free_gen == free_given_gen + 1'b1)
+  else $error("slot freed without its generation stepped");
 
 endmodule
