@@ -21,8 +21,18 @@ report beats does not hold up the market-data channel. Each channel forms
 its beat, numbers it and places it in a two-entry output buffer that drives
 the AXI4-Stream port.
 
-The merger has one parameter, ``NUM_LANES`` (4 at full size, 1 in the
-layout build).
+The following table gives the parameters of the merger. Both queue depths
+are reduced only for the formal proof (``doc/verification.rst``, Formal).
+
+.. table:: Parameters
+
+   ==================== ========= ==================================================
+   Parameter            Default   Meaning
+   ==================== ========= ==================================================
+   ``NUM_LANES``        4         Lanes, 1 in the layout build
+   ``EVENT_FIFO_DEPTH`` 16        Event FIFO entries per source, a power of two from 2
+   ``ORDER_DEPTH``      256       RAM entries of the order FIFO, a power of two from 2
+   ==================== ========= ==================================================
 
 2. Ports
 ========
@@ -290,10 +300,18 @@ following table gives its properties.
    ``a_pair_in_one_source``     a second event is taken only beside a first one
                                 that is not an end mark
    ``a_pop_drained_source``     a source is read only while it is drained
+   ``a_lowest_source``          a source is read only when no lower source is
+                                pending
    ``a_known_kind``             every event taken has a defined kind
    ``a_one_last_per_source``    a source gives one end mark per entry
    ``a_every_source_ends``      an entry finishes only after exactly one end mark
                                 from each of its sources
+   ``a_take_oldest``            every event taken is the oldest unread event of
+                                its source
+   ``a_report_due``             report beats leave in the order their events were
+                                taken, each with the beats of section 4 and the
+                                ``global_seq`` of its entry, none lost or repeated
+   ``a_md_due``                 the same for market-data beats
    ============================ ===================================================
 
 Note that ``a_entry_seq_increasing`` fails if software loads a lower

@@ -24,7 +24,11 @@ bind hsm_out_merger hsm_out_merger_chk #(
     .take_evt     (take_evt),
     .take_second  (take_second),
     .next_evt     (next_evt),
-    .head_pop     (head_pop)
+    .head_pop     (head_pop),
+    .second_pop   (second_pop),
+    .source_push  (source_push),
+    .source_in    (source_in),
+    .entry_seq    (entry_seq)
 );
 
 bind hsm_out_merger_fifo hsm_out_merger_fifo_chk #(

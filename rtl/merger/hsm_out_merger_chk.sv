@@ -28,7 +28,11 @@ module hsm_out_merger_chk
     input event_t                     take_evt,
     input logic                       take_second,
     input event_t                     next_evt,
-    input logic                       head_pop     [NUM_LANES+1]
+    input logic                       head_pop     [NUM_LANES+1],
+    input logic                       second_pop   [NUM_LANES+1],
+    input logic                       source_push  [NUM_LANES+1],
+    input event_t                     source_in    [NUM_LANES+1],
+    input logic         [  SEQ_W-1:0] entry_seq
 );
 
   localparam int NUM_SOURCES = NUM_LANES + 1;
@@ -151,6 +155,12 @@ module hsm_out_merger_chk
     else $error("event taken from a source that is not being drained");
   end
 
+  for (genvar s = 1; s < NUM_SOURCES; s++) begin : g_lowest
+    a_lowest_source :
+    assert property (@(posedge clk) disable iff (!rst_n) pops[s] |-> entry_pending[s-1:0] == '0)
+    else $error("event taken while a lower source is still pending");
+  end
+
   a_known_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       (take |-> take_evt.kind <= EVT_REFERENCE) and
@@ -170,6 +180,145 @@ module hsm_out_merger_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       entry_finish |-> (lasts_taken | lasts_now) == entry_sources)
   else $error("entry finished without exactly one end mark from each source");
+
+  // ==========================================================================
+  // Events to beats, also proved
+  // ==========================================================================
+
+  // Each source's events are queued as they arrive. A taken event must be
+  // the oldest of its source, and the beats it is due (interface
+  // specification, beats per event) must leave in the order of the takes
+  // with the sequence number of their entry.
+  typedef struct packed {
+    logic [SEQ_W-1:0]   seq;
+    logic [3:0]         beat_type;
+    logic [INSTR_W-1:0] instrument;
+  } beat_expect_t;
+
+  event_t       arrived       [NUM_SOURCES][$];
+  beat_expect_t report_expect [$];
+  beat_expect_t md_expect     [$];
+  logic         take_oldest;
+  logic         report_due;
+  logic         md_due;
+
+  function automatic int report_count(event_t evt);
+    case (evt.kind)
+      EVT_FILL: return 2;
+      EVT_ACK, EVT_REJECT, EVT_CANCELLED, EVT_REPLACED, EVT_CONTROL_ACK, EVT_MASS_ACK: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic beat_expect_t report_of(event_t evt, logic [SEQ_W-1:0] seq);
+    beat_expect_t beat;
+    beat.seq        = seq;
+    beat.instrument = (evt.kind == EVT_MASS_ACK) ? '0 : evt.instrument;
+    case (evt.kind)
+      EVT_ACK:         beat.beat_type = RPT_ACK;
+      EVT_REJECT:      beat.beat_type = RPT_REJECT;
+      EVT_FILL:        beat.beat_type = RPT_FILL;
+      EVT_CANCELLED:   beat.beat_type = RPT_CANCELLED;
+      EVT_REPLACED:    beat.beat_type = RPT_REPLACED;
+      EVT_CONTROL_ACK: beat.beat_type = RPT_CONTROL_ACK;
+      default:         beat.beat_type = RPT_MASS_ACK;
+    endcase
+    return beat;
+  endfunction
+
+  function automatic int md_count(event_t evt);
+    return (evt.kind inside {EVT_FILL, EVT_LEVEL, EVT_AUCTION, EVT_PHASE, EVT_REFERENCE}) ? 1 : 0;
+  endfunction
+
+  function automatic beat_expect_t md_of(event_t evt, logic [SEQ_W-1:0] seq);
+    beat_expect_t beat;
+    beat.seq        = seq;
+    beat.instrument = evt.instrument;
+    case (evt.kind)
+      EVT_FILL:    beat.beat_type = MD_TRADE;
+      EVT_LEVEL:   beat.beat_type = MD_LEVEL;
+      EVT_AUCTION: beat.beat_type = MD_AUCTION;
+      EVT_PHASE:   beat.beat_type = MD_PHASE;
+      default:     beat.beat_type = MD_REFERENCE;
+    endcase
+    return beat;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        arrived[s].delete();
+      end
+      report_expect.delete();
+      md_expect.delete();
+    end else begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        if (head_pop[s] && (arrived[s].size() != 0)) begin
+          void'(arrived[s].pop_front());
+        end
+        if (second_pop[s] && (arrived[s].size() != 0)) begin
+          void'(arrived[s].pop_front());
+        end
+        if (source_push[s]) begin
+          arrived[s].push_back(source_in[s]);
+        end
+      end
+      if (take) begin
+        for (int k = 0; k < report_count(take_evt); k++) begin
+          report_expect.push_back(report_of(take_evt, entry_seq));
+        end
+        for (int k = 0; k < md_count(take_evt); k++) begin
+          md_expect.push_back(md_of(take_evt, entry_seq));
+        end
+      end
+      if (take_second) begin
+        for (int k = 0; k < report_count(next_evt); k++) begin
+          report_expect.push_back(report_of(next_evt, entry_seq));
+        end
+        for (int k = 0; k < md_count(next_evt); k++) begin
+          md_expect.push_back(md_of(next_evt, entry_seq));
+        end
+      end
+      if (report_valid && report_ready && (report_expect.size() != 0)) begin
+        void'(report_expect.pop_front());
+      end
+      if (md_valid && md_ready && (md_expect.size() != 0)) begin
+        void'(md_expect.pop_front());
+      end
+    end
+  end
+
+  always_comb begin
+    take_oldest = 1'b1;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      if (head_pop[s]) begin
+        take_oldest = take_oldest && (arrived[s].size() != 0) && (arrived[s][0] == take_evt);
+      end
+      if (second_pop[s]) begin
+        take_oldest = take_oldest && (arrived[s].size() > 1) && (arrived[s][1] == next_evt);
+      end
+    end
+    report_due = (report_expect.size() != 0) &&
+        (report_beat.global_seq == report_expect[0].seq) &&
+        (report_beat.rpt_type == report_expect[0].beat_type) &&
+        (report_beat.instrument == report_expect[0].instrument);
+    md_due = (md_expect.size() != 0) &&
+        (md_beat.global_seq == md_expect[0].seq) &&
+        (md_beat.md_type == md_expect[0].beat_type) &&
+        (md_beat.instrument == md_expect[0].instrument);
+  end
+
+  a_take_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) take_oldest)
+  else $error("event taken ahead of an older one of its source");
+
+  a_report_due :
+  assert property (@(posedge clk) disable iff (!rst_n) report_valid && report_ready |-> report_due)
+  else $error("report beat lost, repeated or out of sequence order");
+
+  a_md_due :
+  assert property (@(posedge clk) disable iff (!rst_n) md_valid && md_ready |-> md_due)
+  else $error("market-data beat lost, repeated or out of sequence order");
 
   a_known_controls :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
