@@ -35,31 +35,31 @@ module hsm_order_store_chk
   // Every slot handed out and not yet freed is owned. Freed slots wait in
   // a reference FIFO, oldest first, with the generation they were freed
   // with. The lane checker asserts that the matcher steps it.
-  logic                     owned       [LANE_SLOTS];
-  logic                     used        [LANE_SLOTS];
-  logic [        GEN_W-1:0] freed_gen   [LANE_SLOTS];
-  logic [      INDEX_W-1:0] freed       [LANE_SLOTS];
-  logic [      INDEX_W-1:0] freed_head;
-  logic [      INDEX_W-1:0] freed_tail;
-  logic [      COUNT_W-1:0] owned_count;
-  logic [      COUNT_W-1:0] used_count;
-  logic [              1:0] wait_run;
-  logic [      INDEX_W-1:0] alloc_index;
-  logic [      INDEX_W-1:0] free_index;
-  logic                     alloc_inside;
-  logic                     free_inside;
-  logic                     waiting;
-  logic                     alloc_owned;
-  logic                     alloc_used;
-  logic [        GEN_W-1:0] alloc_freed_gen;
-  logic [      INDEX_W-1:0] oldest;
-  logic                     free_owned;
+  logic               owned           [LANE_SLOTS];
+  logic               used            [LANE_SLOTS];
+  logic [  GEN_W-1:0] freed_gen       [LANE_SLOTS];
+  logic [INDEX_W-1:0] freed           [LANE_SLOTS];
+  logic [INDEX_W-1:0] freed_head;
+  logic [INDEX_W-1:0] freed_tail;
+  logic [COUNT_W-1:0] owned_count;
+  logic [COUNT_W-1:0] used_count;
+  logic [        1:0] wait_run;
+  logic [INDEX_W-1:0] alloc_index;
+  logic [INDEX_W-1:0] free_index;
+  logic               alloc_inside;
+  logic               free_inside;
+  logic               waiting;
+  logic               alloc_owned;
+  logic               alloc_used;
+  logic [  GEN_W-1:0] alloc_freed_gen;
+  logic [INDEX_W-1:0] oldest;
+  logic               free_owned;
 
-  assign alloc_index  = alloc_slot[INDEX_W-1:0];
-  assign free_index   = free_slot[INDEX_W-1:0];
-  assign alloc_inside = 32'(alloc_slot) < LANE_SLOTS;
-  assign free_inside  = 32'(free_slot) < LANE_SLOTS;
-  assign waiting      = !alloc_valid && !alloc_none;
+  assign alloc_index     = alloc_slot[INDEX_W-1:0];
+  assign free_index      = free_slot[INDEX_W-1:0];
+  assign alloc_inside    = 32'(alloc_slot) < LANE_SLOTS;
+  assign free_inside     = 32'(free_slot) < LANE_SLOTS;
+  assign waiting         = !alloc_valid && !alloc_none;
 
   // Assertions read these words only, not the arrays behind them
   assign alloc_owned     = owned[alloc_index];
@@ -93,7 +93,7 @@ module hsm_order_store_chk
         owned[free_index]     <= 1'b0;
         freed_gen[free_index] <= free_gen;
         freed[freed_tail]     <= free_index;
-        freed_tail        <= freed_tail + 1'b1;
+        freed_tail            <= freed_tail + 1'b1;
       end
       owned_count <= owned_count + COUNT_W'(alloc_take) - COUNT_W'(free_push);
       wait_run    <= waiting ? wait_run + 1'b1 : '0;
@@ -109,8 +109,7 @@ module hsm_order_store_chk
   else $error("slot taken while none is free");
 
   a_free_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_push |-> free_inside && free_owned)
+  assert property (@(posedge clk) disable iff (!rst_n) free_push |-> free_inside && free_owned)
   else $error("slot freed while not held, or freed twice");
 
   a_flag_once :
@@ -132,8 +131,7 @@ module hsm_order_store_chk
   else $error("slot handed out while it holds an order");
 
   a_alloc_unowned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |-> alloc_inside && !alloc_owned)
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> alloc_inside && !alloc_owned)
   else $error("slot offered while it is in use");
 
   a_fresh_in_order :

@@ -195,9 +195,9 @@ module hsm_out_merger_chk
     logic [INSTR_W-1:0] instrument;
   } beat_expect_t;
 
-  event_t       arrived       [NUM_SOURCES][$];
-  beat_expect_t report_expect [$];
-  beat_expect_t md_expect     [$];
+  event_t       arrived      [NUM_SOURCES] [$];
+  beat_expect_t report_expect[          $];
+  beat_expect_t md_expect    [          $];
   logic         take_oldest;
   logic         report_due;
   logic         md_due;

@@ -107,15 +107,15 @@ module hsm_order_store_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      owned         <= '0;
-      used          <= '0;
-      owned_count   <= '0;
-      used_count    <= '0;
+      owned           <= '0;
+      used            <= '0;
+      owned_count     <= '0;
+      used_count      <= '0;
       watch_freed_gen <= '0;
-      first_queued  <= 1'b0;
-      second_queued <= 1'b0;
-      first_older   <= 1'b0;
-      wait_run      <= '0;
+      first_queued    <= 1'b0;
+      second_queued   <= 1'b0;
+      first_older     <= 1'b0;
+      wait_run        <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         if (take && (alloc_slot == SLOT_W'(s))) begin
@@ -237,10 +237,10 @@ module hsm_order_store_formal
   localparam int WORDS = SLOTS / FREE_GROUP + 1;
   localparam int PLACES = GROUP + GROUP + WORDS * GROUP + TAIL;
 
-  free_entry_t place_entry[PLACES];
-  logic        place_valid[PLACES];
-  logic [$clog2(SLOTS+1)-1:0] never_used;
-  logic [$clog2(PLACES+1)-1:0] queued;
+  free_entry_t                        place_entry[PLACES];
+  logic                               place_valid[PLACES];
+  logic        [ $clog2(SLOTS+1)-1:0] never_used;
+  logic        [$clog2(PLACES+1)-1:0] queued;
 
   assign never_used = u_store.never_used;
 
@@ -323,10 +323,12 @@ module hsm_order_store_formal
       end
       assert (count_of(first) == (first_queued ? 1 : 0));
       assert (count_of(second) == (second_queued ? 1 : 0));
-      assert (first_queued == (used[first[$clog2(SLOTS)-1:0]] &&
-                               !owned[first[$clog2(SLOTS)-1:0]]));
-      assert (second_queued == (used[second[$clog2(SLOTS)-1:0]] &&
-                                !owned[second[$clog2(SLOTS)-1:0]]));
+      assert (first_queued == (used[first[$clog2(SLOTS)-1:0]] && !owned[first[$clog2(SLOTS)-1:0]]));
+      assert (second_queued == (used[second[$clog2(
+          SLOTS
+      )-1:0]] && !owned[second[$clog2(
+          SLOTS
+      )-1:0]]));
       if (first_queued && second_queued) begin
         assert (first_older == (place_of(first) < place_of(second)));
       end
