@@ -523,6 +523,169 @@ The following table gives the result of ``make activity``.
    RAM wrapper accesses (RTL run)           0         0
    ======================================== ========= =====================
 
+Formal
+======
+
+Order store and output merger
+-----------------------------
+
+The order store and the output merger are proved with SymbiYosys by
+``make formal``, which runs ``dv/formal/order_store/order_store.sby`` and
+``dv/formal/merger/merger.sby`` from the repository root into
+``build/formal/order_store/`` and ``build/formal/merger/``. Each proof has
+a harness module beside its script. The harness drives the unit from free
+inputs under assumptions that model a legal neighbour, starts every trace
+in reset and allows a reset in any later cycle. Every property it asserts
+is also a concurrent assertion of the unit's bound checker, so the same
+rule is checked in every simulation test. Assertions inside the harness
+that read the unit's internal state are lemmas. They hold the proof
+together and have no counterpart in the checkers.
+
+Order store
+~~~~~~~~~~~
+
+The proof runs ``hsm_order_store`` with ``LANE_SLOTS`` = 8, the smallest
+size that elaborates. The record RAM has four banks interleaved on slot
+bits [1:0], and the free-slot queue has ``LANE_SLOTS`` / 5 + 1 words, so a
+store of 4 slots would have a zero-width bank address and a zero-width
+queue pointer. At 8 slots the queue has two RAM words, and freed slots
+pass through them: while the head group still holds entries, a fifth
+entry in the tail buffer spills a word, and the word is read back once
+the head group is empty. The lane itself needs 64 slots or more (``doc/lane.rst``,
+Interface).
+
+The harness plays the matcher. It takes a slot only when one is offered
+and frees only a slot that it holds, with any generation. The record,
+valid flag, scan, quad and transient ID ports are held idle, because none
+of them reaches allocation. A reference keeps the slots held, the slots
+used so far and their counts. One watched slot, and a pair of slots for
+the queue order, are chosen freely at the start of each trace, so every
+slot and every pair is covered. The following table gives the
+properties and the checker assertion that states each of them in
+simulation.
+
+.. table:: Order store properties
+
+   ================================================== ==========================
+   Property                                           Checker assertion
+   ================================================== ==========================
+   An offered slot lies inside the store and is held  ``a_alloc_unowned``
+   by no one
+   Never-used slots are handed out first, in slot     ``a_fresh_in_order``,
+   order                                              ``a_fresh_first``
+   A slot comes with generation 0 on its first use,   ``a_generation_kept``
+   and later with the generation it was freed with
+   Freed slots are handed out oldest first            ``a_oldest_first``
+   An add is refused only when every slot is held,    ``a_refuse_when_full``,
+   and never while a slot is offered                  ``a_offer_or_refuse``
+   A refill keeps allocation waiting at most two      ``a_refill_wait``
+   cycles
+   The occupancy output counts the slots held         ``a_occupancy``
+   ================================================== ==========================
+
+The lemmas read the free-slot queue as one line of places, oldest first:
+the head group, the word in flight from the RAM, the RAM words from the
+read pointer and the tail buffer. They state that every freed slot that
+has not been taken again sits in exactly one valid place, that a held
+slot sits in none, that the watched slot carries the generation it was
+freed with, that the pair sits in the order it was freed, and that the
+counts and pointers agree.
+
+Two rules belong to the matcher, so the proof assumes them: a slot is
+freed only by its holder, never twice, and it is freed with the
+generation it was given plus one. ``a_free_owned`` in the store checker
+and ``a_free_generation`` in the lane checker assert them in every lane
+and top-level test. With ``a_generation_kept``, they give a new
+generation on every reuse, and the generation repeats only after 256
+reuses of the slot. The proof leaves out the record banks, the valid
+flags, the scan rows, quad reads and transient IDs.
+
+The proof is unbounded. SymbiYosys proves every property and lemma by
+k-induction of depth 3 with the Bitwuzla solver, after the script splits
+the design into single bits so that the record and flag logic, which
+reaches no property, drops out. One run of the script took about one
+minute of processor time (4 minutes of wall time on the shared build
+machine under heavy load). As a check that the
+proof can fail, a copy of ``hsm_free_queue`` that moves the tail group
+into the head group in reverse order was run in bounded mode. It failed
+at step 8 on the lemma that keeps the watched pair in the order it was
+freed.
+
+Output merger
+~~~~~~~~~~~~~
+
+The proof runs ``hsm_out_merger`` at four lanes with ``EVENT_FIFO_DEPTH``
+= 2 and ``ORDER_DEPTH`` = 2, the smallest depths that the two FIFO modules
+take (a power of two from 2). The order FIFO then holds four entries with
+its head stage. The channel queues (4 entries) and output buffers (2) keep
+their only size.
+
+The harness drives the order FIFO, the direct path and the four lane
+inputs from free inputs, with a free ``tready`` on both outputs. It
+assumes only that entries name built lanes and that events have defined
+kinds. The merger copies sequence numbers and instruments and never
+compares them, so two bits of each serve as marks. Bit *i* of an
+instrument marks watched event *i*, and bit *i* of a sequence number marks
+watched entry *i*. Each mark is used at most once after reset, every other
+field is free, and a marked event is never a mass acknowledgement, whose
+report drops the instrument. The channel counters run on a gated clock,
+which the engines cannot take, so the proof script clocks them with the
+engine clock. Their flops load only on a step, and no property reads
+``channel_seq``.
+
+The proof splits the drain where an event is taken from its source. The
+following table gives the properties and the checker assertions that
+state them in simulation.
+
+.. table:: Output merger properties
+
+   ======================================================= ==============================
+   Property                                                Checker assertion
+   ======================================================= ==============================
+   A source is read only under an entry that names it,     ``a_pop_drained_source``,
+   after every lower source of that entry has given its    ``a_lowest_source``,
+   end mark and never after its own. A pair of events      ``a_pair_in_one_source``,
+   never spans an end mark, and the entry finishes         ``a_one_last_per_source``,
+   exactly when every source it names has given its end    ``a_every_source_ends``
+   mark
+   An entry is loaded only when the one before it is       ``a_entry_load_when_free``
+   finished
+   Of two events of one source, the later one is never     ``a_take_oldest``
+   taken first, and no event is taken twice
+   Entries are loaded once each, in the order they were    ``a_entry_seq_increasing``
+   written
+   Each beat that a taken event is due (``doc/merger.rst``, ``a_report_due``,
+   Event to beat mapping) leaves exactly once, with the    ``a_md_due``
+   sequence number of the entry it was taken under, and
+   no beat of an event taken later leaves on the same
+   channel before it
+   ======================================================= ==============================
+
+Together these give the order at the ports. The router writes one entry
+per message and, on each source that the entry names, the message's
+events ending with an end mark. The FIFOs keep their order, the drain
+takes the named sources of the loaded entry in ascending order, each up to
+its end mark, and each channel keeps the order of the takes. The beats of
+each channel therefore leave in sequence order, and inside a message in
+drain order, with none lost or repeated. The four parts hold for any input
+stream, so the harness needs no model of the end marks.
+
+The proof leaves out the channel numbers, the beat fields other than the
+marks, the order of the two reports of a fill, the counter strobes, the
+idle flag and progress (a stalled drain breaks no property). The unit
+tests check the fields, the numbers and the strobes against the
+reference.
+
+The proof is unbounded. The abc PDR engine proves all 32 assertions of
+the harness. One run of the script took 8 minutes of processor time (11
+minutes of wall time on the shared build machine under heavy load),
+which is more than the other proofs, because the drain of five sources
+and the pair order of both channels are proved together.
+As checks that the proof can fail, two faults were placed in copies of
+``hsm_out_merger`` and run in bounded mode. A pair of events taken across
+an end mark failed at step 5 on the drain rule, and a fill that gives its
+aggressor report only failed at step 8 on the report order.
+
 Mutants
 =======
 
