@@ -188,7 +188,9 @@ module hsm_out_merger_chk
   // Each source's events are queued as they arrive. A taken event must be
   // the oldest of its source, and the beats it is due (interface
   // specification, beats per event) must leave in the order of the takes
-  // with the sequence number of their entry.
+  // with the sequence number of their entry. The checks are made at the
+  // clock edge and asserted one cycle later, because a combinational
+  // process over the queues slowed the top-level simulation by a third.
   typedef struct packed {
     logic [SEQ_W-1:0]   seq;
     logic [3:0]         beat_type;
@@ -245,13 +247,42 @@ module hsm_out_merger_chk
   endfunction
 
   always_ff @(posedge clk) begin
+    logic take_checked;
+    logic report_checked;
+    logic md_checked;
     if (!rst_n) begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
         arrived[s].delete();
       end
       report_expect.delete();
       md_expect.delete();
+      take_oldest <= 1'b1;
+      report_due  <= 1'b1;
+      md_due      <= 1'b1;
     end else begin
+      take_checked = 1'b1;
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        if (head_pop[s]) begin
+          take_checked = take_checked && (arrived[s].size() != 0) && (arrived[s][0] == take_evt);
+        end
+        if (second_pop[s]) begin
+          take_checked = take_checked && (arrived[s].size() > 1) && (arrived[s][1] == next_evt);
+        end
+      end
+      report_checked = !(report_valid && report_ready) ||
+          ((report_expect.size() != 0) &&
+           (report_beat.global_seq == report_expect[0].seq) &&
+           (report_beat.rpt_type == report_expect[0].beat_type) &&
+           (report_beat.instrument == report_expect[0].instrument));
+      md_checked = !(md_valid && md_ready) ||
+          ((md_expect.size() != 0) &&
+           (md_beat.global_seq == md_expect[0].seq) &&
+           (md_beat.md_type == md_expect[0].beat_type) &&
+           (md_beat.instrument == md_expect[0].instrument));
+      take_oldest <= take_checked;
+      report_due  <= report_checked;
+      md_due      <= md_checked;
+
       for (int s = 0; s < NUM_SOURCES; s++) begin
         if (head_pop[s] && (arrived[s].size() != 0)) begin
           void'(arrived[s].pop_front());
@@ -288,36 +319,16 @@ module hsm_out_merger_chk
     end
   end
 
-  always_comb begin
-    take_oldest = 1'b1;
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      if (head_pop[s]) begin
-        take_oldest = take_oldest && (arrived[s].size() != 0) && (arrived[s][0] == take_evt);
-      end
-      if (second_pop[s]) begin
-        take_oldest = take_oldest && (arrived[s].size() > 1) && (arrived[s][1] == next_evt);
-      end
-    end
-    report_due = (report_expect.size() != 0) &&
-        (report_beat.global_seq == report_expect[0].seq) &&
-        (report_beat.rpt_type == report_expect[0].beat_type) &&
-        (report_beat.instrument == report_expect[0].instrument);
-    md_due = (md_expect.size() != 0) &&
-        (md_beat.global_seq == md_expect[0].seq) &&
-        (md_beat.md_type == md_expect[0].beat_type) &&
-        (md_beat.instrument == md_expect[0].instrument);
-  end
-
   a_take_oldest :
   assert property (@(posedge clk) disable iff (!rst_n) take_oldest)
   else $error("event taken ahead of an older one of its source");
 
   a_report_due :
-  assert property (@(posedge clk) disable iff (!rst_n) report_valid && report_ready |-> report_due)
+  assert property (@(posedge clk) disable iff (!rst_n) report_due)
   else $error("report beat lost, repeated or out of sequence order");
 
   a_md_due :
-  assert property (@(posedge clk) disable iff (!rst_n) md_valid && md_ready |-> md_due)
+  assert property (@(posedge clk) disable iff (!rst_n) md_due)
   else $error("market-data beat lost, repeated or out of sequence order");
 
   a_known_controls :
