@@ -55,6 +55,12 @@ module hsm_ingress
   // Declarations
   // ==========================================================================
 
+  // Clock gates
+  logic                                 control_load;
+  logic                                 control_clk;
+  logic                                 window_load;
+  logic                                 window_clk;
+
   // Port enable and frontier raise
   logic                                 enable;
   logic                                 enable_q;
@@ -223,6 +229,32 @@ module hsm_ingress
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
+  // Clock gates
+  // ==========================================================================
+
+  // The stage valids and kill flags share one gate, and the handshake of
+  // the session table window another. Each gate is open while any of its
+  // flops may load, and in reset. Synthesis leaves these one-bit enables
+  // without a gate.
+  assign control_load = decode_load || decode_valid || check_valid || push_valid
+      || watermark_stale || kill_ack_q || last_kill || !rst_n;
+
+  hsm_clock_gate u_control_gate (
+      .clk      (clk),
+      .enable   (control_load),
+      .gated_clk(control_clk)
+  );
+
+  assign window_load = table_req || csr_busy || csr_ack || csr_read_take || csr_read_ack
+      || (csr_wait != '0) || !rst_n;
+
+  hsm_clock_gate u_window_gate (
+      .clk      (clk),
+      .enable   (window_load),
+      .gated_clk(window_clk)
+  );
+
+  // ==========================================================================
   // Port enable
   // ==========================================================================
 
@@ -262,7 +294,7 @@ module hsm_ingress
     kill_msg.order_id = ORDER_ID_FIELD_W'(cfg.kill_session);
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge control_clk) begin
     if (!rst_n) begin
       kill_ack_q <= 1'b0;
     end else if (kill_ack_q || inject) begin
@@ -285,7 +317,7 @@ module hsm_ingress
   assign beat_heartbeat = beat.msg_type == MSG_HEARTBEAT;
   assign body_load = (accept && !beat_heartbeat) || inject;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge control_clk) begin
     if (!rst_n) begin
       decode_valid <= 1'b0;
     end else if (decode_valid || decode_load) begin
@@ -392,7 +424,7 @@ module hsm_ingress
   assign tod_high = tod_low_next[TOD_LOW_W] ? tod_high_next : {1'b0, decode_tod[TS_W-1:TOD_SPLIT]};
   assign future_limit = {tod_high, tod_low_next[TOD_LOW_W-1:0], decode_tod[FUTURE_LIMIT_LOG2-1:0]};
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge control_clk) begin
     if (!rst_n) begin
       check_valid <= 1'b0;
     end else if (check_valid || decode_valid) begin
@@ -513,7 +545,7 @@ module hsm_ingress
   // the watermark, so its key equals it.
   assign drained = fifo_count == '0;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge control_clk) begin
     if (!rst_n) begin
       watermark_stale <= 1'b0;
     end else if (check_valid || watermark_stale) begin
@@ -535,7 +567,7 @@ module hsm_ingress
   // Push stage
   // ==========================================================================
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge control_clk) begin
     if (!rst_n) begin
       push_valid <= 1'b0;
     end else if (push_valid || check_valid) begin
@@ -602,7 +634,7 @@ module hsm_ingress
   assign kill_set  = push_valid && push_kill && (push_verdict == RSN_NONE);
   assign kill_keep = !(csr_write && (table_addr == push_target));
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge control_clk) begin
     if (!rst_n) begin
       last_kill      <= 1'b0;
       last_kill_mark <= 1'b0;
@@ -698,7 +730,7 @@ module hsm_ingress
   assign csr_waiting = table_req && !csr_busy && !csr_grant;
   assign csr_urgent = csr_wait == CSR_WAIT_W'(CSR_WAIT_LIMIT);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge window_clk) begin
     if (!rst_n) begin
       csr_wait <= '0;
     end else if (csr_waiting || (csr_wait != '0)) begin
@@ -706,7 +738,7 @@ module hsm_ingress
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge window_clk) begin
     if (!rst_n) begin
       csr_busy <= 1'b0;
     end else if (csr_busy || csr_grant) begin
@@ -714,7 +746,7 @@ module hsm_ingress
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge window_clk) begin
     if (!rst_n) begin
       csr_ack <= 1'b0;
     end else if (csr_ack || csr_grant) begin
@@ -724,7 +756,7 @@ module hsm_ingress
 
   assign csr_read_check = csr_ack && !table_write;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge window_clk) begin
     if (!rst_n) begin
       csr_read_take <= 1'b0;
     end else if (csr_read_take || csr_read_check) begin
@@ -732,7 +764,7 @@ module hsm_ingress
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge window_clk) begin
     if (!rst_n) begin
       csr_read_ack <= 1'b0;
     end else if (csr_read_ack || csr_read_take) begin

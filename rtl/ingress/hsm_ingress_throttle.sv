@@ -128,6 +128,12 @@ module hsm_ingress_throttle
   // Declarations
   // ==========================================================================
 
+  // Clock gates
+  logic                         valid_load;
+  logic                         valid_clk;
+  logic                         write_load;
+  logic                         write_clk;
+
   // Write-back stage
   logic                         write_valid;
   logic                         write_ram;
@@ -211,6 +217,30 @@ module hsm_ingress_throttle
   state_t                       push_spent;
 
   // ==========================================================================
+  // Clock gates
+  // ==========================================================================
+
+  // The stage valids share one gate, open while any stage is loaded or
+  // emptied and in reset. Synthesis leaves a one-bit enable without a gate.
+  assign valid_load = decode_valid || check_valid || push_valid || write_valid || !rst_n;
+
+  hsm_clock_gate u_valid_gate (
+      .clk      (clk),
+      .enable   (valid_load),
+      .gated_clk(valid_clk)
+  );
+
+  // Synthesis merges the spent candidate's upper word into the kept one and
+  // then leaves the kept candidate without a gate, so it is gated here.
+  assign write_load = push_valid && !push_window_read;
+
+  hsm_clock_gate u_write_gate (
+      .clk      (clk),
+      .enable   (write_load),
+      .gated_clk(write_clk)
+  );
+
+  // ==========================================================================
   // Decode stage
   // ==========================================================================
 
@@ -228,7 +258,7 @@ module hsm_ingress_throttle
   assign message_follows = push_valid && !push_window_read && (push_session == message_session);
   assign window_follows = push_valid && !push_window_read && (push_session == window_session);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge valid_clk) begin
     if (!rst_n) begin
       check_valid <= 1'b0;
     end else if (check_valid || decode_valid) begin
@@ -316,7 +346,7 @@ module hsm_ingress_throttle
   assign limit_low = {limit_word[HALF_W] ^ !limit_carry[HALF_W-1], limit_word[HALF_W-1:0]};
   assign fresh_low = prefix_sum(check_timestamp[HALF_W-1:0], HALF_W'(increment), 1'b0);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge valid_clk) begin
     if (!rst_n) begin
       push_valid <= 1'b0;
     end else if (push_valid || check_valid) begin
@@ -431,7 +461,7 @@ module hsm_ingress_throttle
   // Write-back stage
   // ==========================================================================
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge valid_clk) begin
     if (!rst_n) begin
       write_valid <= 1'b0;
     end else if (write_valid || push_valid) begin
@@ -441,8 +471,8 @@ module hsm_ingress_throttle
 
   // The candidates are loaded whatever the pick, so their select comes
   // after the register
-  always_ff @(posedge clk) begin
-    if (push_valid && !push_window_read) begin
+  always_ff @(posedge write_clk) begin
+    if (write_load) begin
       write_ram     <= push_window_write || take;
       write_session <= push_session;
       write_pick    <= pick;
