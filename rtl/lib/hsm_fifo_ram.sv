@@ -36,6 +36,8 @@ module hsm_fifo_ram #(
   logic               push;
   logic               pop;
   logic               ram_read;
+  logic               control_load;
+  logic               control_clk;
 
   assign in_ready        = ram_count < COUNT_W'(DEPTH);
   assign push            = in_valid && in_ready;
@@ -63,8 +65,19 @@ module hsm_fifo_ram #(
       .wdata(in_data)
   );
 
+  // Pointers and stage count behind one gate, open while the FIFO holds or
+  // takes an entry and in reset. Synthesis leaves the read side without a
+  // gate, because the pop comes late into its enables.
+  assign control_load = push || ram_filled || read_pending || out_valid || !rst_n;
+
+  hsm_clock_gate u_control_gate (
+      .clk      (clk),
+      .enable   (control_load),
+      .gated_clk(control_clk)
+  );
+
   // RAM pointers
-  always_ff @(posedge clk) begin
+  always_ff @(posedge control_clk) begin
     if (!rst_n) begin
       write_ptr    <= '0;
       read_ptr     <= '0;
@@ -108,7 +121,7 @@ module hsm_fifo_ram #(
 
   // Head stage
   // stage[0] is always the head, so readers see a flop and not a selection
-  always_ff @(posedge clk) begin
+  always_ff @(posedge control_clk) begin
     if (!rst_n) begin
       stage_count <= 2'd0;
     end else if (pop || read_pending) begin
