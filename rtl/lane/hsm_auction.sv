@@ -234,10 +234,23 @@ module hsm_auction
     end
   end
 
-  always_ff @(posedge clk) begin
+  // One enable a bit, which synthesis leaves without a gate, so the map
+  // has a gate of its own. It is open in reset for the synchronous reset.
+  logic offer_map_load;
+  logic offer_map_clk;
+
+  assign offer_map_load = begin_uncross || offer_take;
+
+  hsm_clock_gate u_offer_map_gate (
+      .clk      (clk),
+      .enable   (offer_map_load || !rst_n),
+      .gated_clk(offer_map_clk)
+  );
+
+  always_ff @(posedge offer_map_clk) begin
     if (!rst_n) begin
       offer_map <= '0;
-    end else if (begin_uncross || offer_take) begin
+    end else if (offer_map_load) begin
       for (int q = 0; q < QUADS; q++) begin
         if (begin_uncross) begin
           offer_map[q] <= 1'b0;

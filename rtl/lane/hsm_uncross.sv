@@ -491,7 +491,26 @@ module hsm_uncross
     end
   end
 
-  // Level, head record and slot of each side
+  // Head records
+  // Synthesis splits the record load by field and leaves the quantity
+  // fields without a gate, so both records sit behind a gate of their own
+  logic rec_clk;
+
+  hsm_clock_gate u_rec_gate (
+      .clk      (clk),
+      .enable   (rec_load != '0),
+      .gated_clk(rec_clk)
+  );
+
+  always_ff @(posedge rec_clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (rec_load[s]) begin
+        side_rec[s] <= side_rec_n[s];
+      end
+    end
+  end
+
+  // Level, head and slot of each side
   for (genvar s = 0; s < 2; s++) begin : g_side
     always_ff @(posedge clk) begin
       if (level_load[s]) begin
@@ -502,12 +521,6 @@ module hsm_uncross
     always_ff @(posedge clk) begin
       if (entry_load[s]) begin
         side_entry[s] <= side_entry_n[s];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (rec_load[s]) begin
-        side_rec[s] <= side_rec_n[s];
       end
     end
 
