@@ -196,6 +196,7 @@ module hsm_journal
   logic                                b_fire;
   logic                                b_okay;
   logic         [         ENTRY_W-1:0] b_entry;
+  logic                                response_clk;
 
   // ==========================================================================
   // Activity enable
@@ -663,13 +664,21 @@ module hsm_journal
   end
 
   // Failed marks and the response pointer move on every response. The mark
-  // word loads as a whole, so its flops share one clock gate.
+  // word loads as a whole, so its flops share one clock gate. Synthesis
+  // splits the word into one enable a mark and leaves those without a
+  // gate, so the gate is placed here, open in reset.
   always_comb begin
     failed_next          = entry_failed;
     failed_next[b_entry] = !b_okay;
   end
 
-  always_ff @(posedge gated_clk) begin
+  hsm_clock_gate u_response_gate (
+      .clk      (gated_clk),
+      .enable   (b_fire || !rst_n),
+      .gated_clk(response_clk)
+  );
+
+  always_ff @(posedge response_clk) begin
     if (!rst_n) begin
       entry_failed <= '0;
       order_resp   <= '0;
