@@ -128,11 +128,25 @@ module hsm_csr_counters
         );
       end
 
-      always_ff @(posedge clk) begin
+      // The copies load on a change of the lane's count. Synthesis drops
+      // an enable that only compares a register with its own next value, so
+      // the gate is placed here. It is open in reset for the synchronous reset.
+      logic resting_load;
+      logic resting_clk;
+
+      assign resting_load = resting_q != stat.lane_resting[l];
+
+      hsm_clock_gate u_resting_gate (
+          .clk      (clk),
+          .enable   (resting_load || !rst_n),
+          .gated_clk(resting_clk)
+      );
+
+      always_ff @(posedge resting_clk) begin
         if (!rst_n) begin
           resting_q <= '0;
           free_q    <= RESTING_W'(LANE_SLOTS);
-        end else if (resting_q != stat.lane_resting[l]) begin
+        end else if (resting_load) begin
           resting_q <= stat.lane_resting[l];
           free_q    <= RESTING_W'(LANE_SLOTS) - stat.lane_resting[l];
         end
