@@ -510,6 +510,97 @@ enable (the register loads every cycle), an enable left without a gate
 that is open in every cycle. The grouped list is written to
 ``build/activity/always_by_module.txt``.
 
+Synthesis leaves an enable without a gate where it covers few bits, where
+it splits one register enable into one a bit, or where it merges two
+registers and their enables. The groups below are therefore placed behind
+an ``hsm_clock_gate`` in the RTL, as the occupancy bitmap and the counters
+are. The enable of each gate covers the enables of every flop behind it,
+and each flop keeps its own enable, so a gate changes no value and adds no
+cycle. A group with a synchronous reset also has its gate open while
+``rst_n`` is low.
+
+.. table:: Register groups gated in the RTL
+
+   ===================== ================================== ====================================
+   Module                Registers                          Gate open while
+   ===================== ================================== ====================================
+   hsm_ingress           ``decode_valid``, ``check_valid``, a beat, raise or kill loads, a stage
+                         ``push_valid``,                    holds a beat, the watermark is
+                         ``watermark_stale``,               stale, or a kill is acknowledged
+                         ``kill_ack_q``, ``last_kill``,     or marked
+                         ``last_kill_mark``
+   hsm_ingress           ``csr_wait``, ``csr_busy``,        a table request waits, or a table
+                         ``csr_ack``, ``csr_read_take``,    access is in progress
+                         ``csr_read_ack``
+   hsm_ingress_throttle  ``check_valid``, ``push_valid``,   a decode or any stage is valid
+                         ``write_valid``
+   hsm_ingress_throttle  write-back stage (``write_ram``    the push stage holds a message or
+                         to ``write_fresh``)                a table write
+   hsm_fifo_ram          ``write_ptr``, ``read_ptr``,       an entry is pushed, or held in the
+                         ``ram_count``, ``read_pending``,   RAM, the read or the head stage
+                         ``stage_count``
+   hsm_uncross           ``side_rec`` of both sides         a head record loads
+   hsm_auction           ``offer_map``                      an uncross starts, or an offer quad
+                                                            is taken
+   hsm_journal           ``entry_failed``, ``order_resp``   a write response arrives
+   hsm_csr_counters      ``resting_q``, ``free_q``          the resting count of the lane
+                                                            changes
+   ===================== ================================== ====================================
+
+The gate enables come from flops or from the same terms that already drive
+the enables of the flops behind them. The build of ``make activity`` with
+these gates meets the clock by the layout estimate of synthesis, with 74 ps
+to spare.
+
+The following table gives the flops that are still clocked in every cycle
+of the window, with the reason each stays without a gate.
+
+.. table:: Flops clocked in every cycle
+
+   ===================== ====== ===================================== ==================================
+   Module                Flops  Registers                             Reason
+   ===================== ====== ===================================== ==================================
+   hsm_sequencer         120    ``less_q``, one bit a port pair       The bits share the enable
+                                                                      ``|head_valid``, but each holds
+                                                                      unless both heads are valid, so
+                                                                      synthesis builds one enable a
+                                                                      bit. One gate on ``|head_valid``
+                                                                      would cover them and is not yet
+                                                                      placed.
+   hsm_sequencer         160    ``tod_q``, ``limit_q``,               Gate open. They follow the time
+                                ``limit_low_q``                       of day, which moves every cycle.
+   hsm_sequencer         24     ``active_q``, five one-bit flags,     A copy whose enable is its own
+                                ``enable_history`` of the horizon     value change, or a one-bit flag
+                                                                      with an enable of its own.
+   hsm_ram_1r1w,         35     ``last_row``, ``read_row`` of the     One or two bits loaded by the RAM
+   hsm_ram_sp                   row multiplexer                       read enable, which comes late
+                                                                      (pop, session flag lookup).
+   hsm_ingress           16     ``enable_q``                          Edge detect of the port enable,
+                                                                      loaded on its own value change.
+   Lane engines          98     States of the matcher, sweep, cancel  The lane clock runs while the
+                                and auction, ``post`` of the          lane is enabled. Each state
+                                matcher, one-bit flags and stage      loads its next value, and each
+                                valids                                flag or valid has an enable of
+                                                                      its own, often its own value
+                                                                      change.
+   hsm_router,           32     Stage valids, table and phase flags   One-bit flags, each with an
+   hsm_router_look,                                                   enable of its own.
+   hsm_router_walk
+   hsm_out_merger,       39     Pointers of the small flop FIFOs,     Pointers of two or four bits
+   hsm_out_merger_fifo,         counter strobes, ``entry_valid``,     whose enable synthesis folds
+   hsm_fifo_flop                ``entry_pending``                     into the count, and strobes
+                                                                      loaded in every cycle.
+   hsm_journal           17     ``pending`` (8), burst and flush      The record count has its own
+                                flags                                 enable from the intake
+                                                                      handshake, and each flag one of
+                                                                      its own.
+   hsm_csr,              14     APB handshake flags, table            One-bit flags, each with an
+   hsm_csr_tables               requests, ``run_q``                   enable of its own.
+   hsm_top               3      ``md_waiting_q``,                     Flags loaded on their own value
+                                ``report_waiting_q``,                 change.
+                                ``table_write_q``
+   ===================== ====== ===================================== ==================================
+
 The following table gives the result of ``make activity``.
 
 .. table:: Activity with heartbeats only
@@ -517,11 +608,13 @@ The following table gives the result of ``make activity``.
    ======================================== ========= =====================
    Quantity                                 Target    Measured
    ======================================== ========= =====================
-   Flops clocked a cycle, mean              under 5%  1.44% of 146,420
-   Flops clocked a cycle, worst cycle       none      1.46%
-   Flops clocked in every cycle             none      2,006
-   Of these, in the ingress throttles       none      980
-   Of these, in the router                  none      31
+   Flops clocked a cycle, mean              under 5%  0.45% of 146,420
+   Flops clocked a cycle, worst cycle       none      0.48%
+   Flops clocked in every cycle             none      558
+   Of these, in the sequencer               none      304
+   Of these, in the lane                    none      98
+   Of these, in the ingress                 none      16, and 32 in its
+                                                      RAM wrappers
    RAM macro enables                        0         0 of 340 macros
    RAM wrapper accesses (RTL run)           0         0
    ======================================== ========= =====================
