@@ -862,6 +862,13 @@ module hsm_journal
   always_ff @(posedge gated_clk) begin
     if (w_move) begin
       wdata_q <= read_data;
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      wlast_q <= 1'b0;
+    end else if (w_move) begin
       wlast_q <= staged_last;
     end
   end
