@@ -145,6 +145,7 @@ module tb_merger;
 
   always @(posedge clk) begin
     exec_report_t report_beat;
+    md_update_t   md_beat;
     cycle++;
 
     if (!rst_n) begin
@@ -171,8 +172,9 @@ module tb_merger;
         last_progress = cycle;
       end
       if (md_if.tvalid && md_if.tready) begin
+        md_beat = md_if.tdata;
         reference.check_update(md_if.tdata, cycle);
-        if (md_update_t'(md_if.tdata).md_type == MD_TRADE) fills_seen++;
+        if (md_beat.md_type == MD_TRADE) fills_seen++;
         if (md_if.tlast !== 1'b1) begin
           errors++;
           $display("MISMATCH market-data TLAST low at cycle %0d", cycle);
