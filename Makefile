@@ -99,6 +99,75 @@ test-long:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --tests dv/tests/long.list $(if $(T),--filter '$(T)')
 
 # ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+# The tests of make test run again under Verilator, with line, branch and
+# covergroup coverage. One build serves every test of a file list and top,
+# and at most two builds run at once because each can take several GB. The
+# full-size and figure lists are left out (doc/verification.rst, Coverage).
+COV_DIR        := $(BUILD)/coverage
+COV_LISTS      := dv/tests/tests.list $(sort $(wildcard dv/unit/*/tests.list))
+COV_SKIP       := dv/tests/hsm_tb_full.f dv/tests/hsm_tb_figures.f
+COV_TABLE      := $(shell sed -e 's/\#.*//' $(COV_LISTS) | awk 'NF >= 4 {print $$1 ":" $$2 ":" $$3}')
+COV_KEPT       := $(foreach row,$(COV_TABLE),$(if $(filter $(COV_SKIP),$(word 2,$(subst :, ,$(row)))),,$(row)))
+COV_TESTS      := $(foreach row,$(COV_KEPT),$(word 1,$(subst :, ,$(row))))
+COV_COMMA      := ,
+COV_SPACE      := $(subst x, ,x)
+COV_FILTER     := $(subst $(COV_SPACE),$(COV_COMMA),$(strip $(COV_TESTS)))
+COV_BUILDS     := $(sort $(foreach row,$(COV_KEPT),$(word 2,$(subst :, ,$(row))):$(word 3,$(subst :, ,$(row)))))
+COV_BUILD_JOBS := $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
+COV_OPTIONS    := --binary --timing --assert --coverage-line --coverage-user \
+                  -Wno-fatal -Wno-lint -Wno-style -j $(COV_BUILD_JOBS) \
+                  -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1' dv/coverage/coverage.vlt
+
+# The random-start list adds options of the simulator to hsm_tb.f. Its test
+# runs on the hsm_tb.f build with Verilator's random initial values instead.
+COV_ALIAS_hsm_tb_random_start := hsm_tb
+
+cov_list   = $(word 1,$(subst :, ,$(1)))
+cov_top    = $(word 2,$(subst :, ,$(1)))
+cov_name   = $(basename $(notdir $(call cov_list,$(1))))
+cov_binary = $(COV_DIR)/obj/$(call cov_name,$(1))-$(call cov_top,$(1))/V$(call cov_top,$(1))
+COV_BINARIES := $(foreach build,$(COV_BUILDS),$(call cov_binary,$(build)))
+
+# Each run finds its build by list and top, and leaves coverage.dat in its
+# own folder.
+COV_RUN := $(abspath $(COV_DIR))/obj/$$(basename {list} .f)-{top}/V{top} \
+  +verilator+seed+{seed} +verilator+error+limit+1000 \
+  $$(case {list} in *_random_start.f) echo +verilator+rand+reset+2;; esac) {plusargs}
+
+.PHONY: coverage coverage-build FORCE
+coverage:
+	rm -rf $(COV_DIR)/test $(COV_DIR)/coverage.dat && mkdir -p $(COV_DIR)
+	@status=0; \
+	$(MAKE) --no-print-directory -j 2 coverage-build || status=1; \
+	SIM_RUN='$(COV_RUN)' SIM_BUILD=true SIM_FAIL_PATTERN='%(Error|Fatal)' \
+	  $(PYTHON) dv/run_tests.py --build $(COV_DIR) --jobs $(JOBS) --filter '$(COV_FILTER)' \
+	  > $(COV_DIR)/tests.log || status=1; \
+	grep -Ev '^PASS ' $(COV_DIR)/tests.log || true; \
+	verilator_coverage --write $(COV_DIR)/coverage.dat $(COV_DIR)/test/*/coverage.dat || status=1; \
+	verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat || status=1; \
+	$(PYTHON) dv/coverage/report.py $(COV_DIR)/coverage.dat --runs $(COV_DIR)/test \
+	  --exclusions dv/coverage/exclusions.txt --cover-points dv/coverage/cover_points.txt \
+	  --missed $(COV_DIR)/missed.txt || status=1; \
+	exit $$status
+
+coverage-build: $(COV_BINARIES)
+
+define COV_BUILD_RULE
+$(call cov_binary,$(1)): $(if $(COV_ALIAS_$(call cov_name,$(1))),$(call cov_binary,$(COV_ALIAS_$(call cov_name,$(1))).f:$(call cov_top,$(1))),FORCE)
+ifeq ($(COV_ALIAS_$(call cov_name,$(1))),)
+	mkdir -p $$(@D)
+	verilator $(COV_OPTIONS) --top-module $(call cov_top,$(1)) -f $(call cov_list,$(1)) \
+	  -Mdir $$(@D) > $$(@D)/build.log 2>&1 || { tail -n 20 $$(@D)/build.log; exit 1; }
+else
+	mkdir -p $$(@D)
+	ln -sf $$(abspath $$<) $$@
+endif
+endef
+$(foreach build,$(COV_BUILDS),$(eval $(call COV_BUILD_RULE,$(build))))
+
+# ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
 mutants:
