@@ -161,7 +161,8 @@ def main():
     # Cover points: every bin of every planned coverpoint, and no unplanned one
     bins = defaultdict(dict)
     for point in cover:
-        name = point["h"].rsplit(".", 1)[0]
+        # A covergroup declared in a class is named __vlAnonCG_<name>
+        name = point["h"].rsplit(".", 1)[0].removeprefix("__vlAnonCG_")
         bins[name][point["bin"]] = bins[name].get(point["bin"], 0) + point["count"]
     planned = [fields[0] for _, fields in read_table(args.cover_points, 1)]
     hit_bins = all_bins = 0
