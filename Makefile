@@ -117,11 +117,17 @@ COV_FILTER     := $(subst $(COV_SPACE),$(COV_COMMA),$(strip $(COV_TESTS)))
 COV_BUILDS     := $(sort $(foreach row,$(COV_KEPT),$(word 2,$(subst :, ,$(row))):$(word 3,$(subst :, ,$(row)))))
 COV_BUILD_JOBS := $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
 COV_OPTIONS    := --binary --timing --assert --coverage-line --coverage-user \
-                  -Wno-fatal -Wno-lint -Wno-style -j $(COV_BUILD_JOBS) \
-                  -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1' dv/coverage/coverage.vlt
+                  -Wno-fatal -Wno-lint -Wno-style -j $(COV_BUILD_JOBS) dv/coverage/coverage.vlt
 
-# The random-start list adds options of the simulator to hsm_tb.f. Its test
-# runs on the hsm_tb.f build with Verilator's random initial values instead.
+# The compiler takes most of the time. The unit benches build without
+# optimization, because their runs are short and one inlined test task
+# of the lane bench becomes a single function of 170,000 lines.
+cov_compile = -MAKEFLAGS 'OPT_FAST=$(if $(filter hsm_tb%,$(1)),-O1,-O0) OPT_SLOW=-O0 OPT_GLOBAL=-O1'
+
+# Verilator takes a parameter as -GNAME=VALUE, so each list is copied with
+# that spelling. The random-start list adds options of the simulator to
+# hsm_tb.f, and its test runs on the hsm_tb.f build with Verilator's random
+# initial values instead.
 COV_ALIAS_hsm_tb_random_start := hsm_tb
 
 cov_list   = $(word 1,$(subst :, ,$(1)))
@@ -158,7 +164,9 @@ define COV_BUILD_RULE
 $(call cov_binary,$(1)): $(if $(COV_ALIAS_$(call cov_name,$(1))),$(call cov_binary,$(COV_ALIAS_$(call cov_name,$(1))).f:$(call cov_top,$(1))),FORCE)
 ifeq ($(COV_ALIAS_$(call cov_name,$(1))),)
 	mkdir -p $$(@D)
-	verilator $(COV_OPTIONS) --top-module $(call cov_top,$(1)) -f $(call cov_list,$(1)) \
+	sed -E 's/^-G[[:space:]]+/-G/' $(call cov_list,$(1)) > $$(@D)/files.f
+	verilator $(COV_OPTIONS) $(call cov_compile,$(call cov_name,$(1))) \
+	  --top-module $(call cov_top,$(1)) -f $$(@D)/files.f \
 	  -Mdir $$(@D) > $$(@D)/build.log 2>&1 || { tail -n 20 $$(@D)/build.log; exit 1; }
 else
 	mkdir -p $$(@D)
