@@ -92,20 +92,30 @@ def main():
     points = [point for point in data if point.get("f") in unit_of]
     cover = [point for point in data if point.get("t") == "covergroup"]
 
-    # Exclusions, each matched against its file and the data again
+    # Exclusions, each matched against its file and the data again. The text
+    # "first ... last" names the lines from the one matching first up to the
+    # next one matching last.
     excluded = set()
     exclusions = read_table(args.exclusions, 3)
     for number, (name, text, _) in exclusions:
         where = f"{args.exclusions.name}:{number}"
-        source = root / name
-        found = [index for index, line in enumerate(source.read_text().splitlines(), 1)
-                 if text in line] if source.exists() else []
+        first, _, last = text.partition(" ... ")
+        source = (root / name).read_text().splitlines() if (root / name).exists() else []
+        found = [index for index, line in enumerate(source, 1) if first in line]
         if len(found) != 1:
             failures.append(f"exclusion {where} matches {len(found)} lines of {name}, not one")
             continue
-        if not any(point["f"] == name and int(point["l"]) == found[0] for point in points):
-            failures.append(f"exclusion {where} matches {name}:{found[0]}, which has no coverage point")
-        excluded.add((name, found[0]))
+        end = found[0]
+        if last:
+            ends = [index for index, line in enumerate(source, 1) if index > end and last in line]
+            if not ends:
+                failures.append(f"exclusion {where} finds no end line after {name}:{end}")
+                continue
+            end = ends[0]
+        lines_here = set(range(found[0], end + 1))
+        if not any(point["f"] == name and int(point["l"]) in lines_here for point in points):
+            failures.append(f"exclusion {where} matches {name}:{found[0]}-{end}, which has no coverage point")
+        excluded.update((name, line) for line in lines_here)
 
     # Lines and branches, merged over instances and builds
     lines = defaultdict(int)
@@ -147,7 +157,7 @@ def main():
     missing_units = sorted(set(unit_of.values()) - set(figures))
     if missing_units:
         print(f"units without coverage points: {', '.join(missing_units)}")
-    print(f"exclusions: {len(exclusions)} listed, {len(excluded)} matched")
+    print(f"exclusions: {len(exclusions)} listed, {len(excluded)} lines left out")
 
     if args.missed:
         with open(args.missed, "w") as out:
