@@ -263,7 +263,9 @@ module tb_lane_core #(
         $error("unexpected event %s", show(evt_if.evt));
         errors++;
       end else begin
-        event_t want = expected.pop_front();
+        // A block variable is static, so its initializer would run once only
+        event_t want;
+        want = expected.pop_front();
         if (evt_if.evt !== want) begin
           $error("event mismatch\n  got  %s\n  want %s", show(evt_if.evt), show(want));
           errors++;
