@@ -143,7 +143,7 @@ module tb_order_store_core #(
 
       if (quad_pending) begin
         for (int b = 0; b < 4; b++) begin
-          int unsigned q = quad_base_q + b;
+          automatic int unsigned q = quad_base_q + b;
           if (quad_mask_q[b] && memory.exists(
                   q
               ) && ((fields(
@@ -210,9 +210,9 @@ module tb_order_store_core #(
       port.free_push   <= 1'b0;
       port.valid_clear <= 1'b0;
       if ($urandom_range(99) < phase_free) begin
-        int unsigned s = $urandom_range(SLOTS - 1);
+        automatic int unsigned s = $urandom_range(SLOTS - 1);
         if (owned[s] && !(port.alloc_valid && port.alloc_entry.slot == s)) begin
-          free_entry_t e = '{slot: SLOT_W'(s), gen: GEN_W'($urandom)};
+          automatic free_entry_t e = '{slot: SLOT_W'(s), gen: GEN_W'($urandom)};
           owned[s] = 0;
           owned_count--;
           free_model.push_back(e);
@@ -230,9 +230,9 @@ module tb_order_store_core #(
       port.flag_read <= 1'b0;
       read_pending = 0;
       if (port.write_room && $urandom_range(99) < 70) begin
-        int unsigned s = $urandom_range(SLOTS - 1);
+        automatic int unsigned s = $urandom_range(SLOTS - 1);
         logic [REC_SLICES-1:0] mask = REC_SLICES'($urandom_range(31, 1));
-        record_t r = random_record();
+        automatic record_t r = random_record();
         logic [REC_W-1:0] word = pack_record(r);
         logic [REC_W-1:0] bits = slice_bits(mask);
         port.write <= 1'b1;
@@ -250,7 +250,7 @@ module tb_order_store_core #(
       // Valid flag of an owned slot that rests
       port.valid_set <= 1'b0;
       begin
-        int unsigned set_slot = $urandom_range(SLOTS - 1);
+        automatic int unsigned set_slot = $urandom_range(SLOTS - 1);
         if ($urandom_range(
                 3
             ) == 0 && owned[set_slot] &&
@@ -271,7 +271,7 @@ module tb_order_store_core #(
         port.quad_mask <= quad_mask_q;
         quad_pending = 1;
       end else if ($urandom_range(99) < 60) begin
-        int unsigned s = $urandom_range(SLOTS - 1);
+        automatic int unsigned s = $urandom_range(SLOTS - 1);
         port.read <= 1'b1;
         port.read_slot <= SLOT_W'(s);
         port.flag_read <= 1'b1;
