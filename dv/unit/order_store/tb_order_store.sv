@@ -231,10 +231,10 @@ module tb_order_store_core #(
       read_pending = 0;
       if (port.write_room && $urandom_range(99) < 70) begin
         automatic int unsigned s = $urandom_range(SLOTS - 1);
-        logic [REC_SLICES-1:0] mask = REC_SLICES'($urandom_range(31, 1));
+        automatic logic [REC_SLICES-1:0] mask = REC_SLICES'($urandom_range(31, 1));
         automatic record_t r = random_record();
-        logic [REC_W-1:0] word = pack_record(r);
-        logic [REC_W-1:0] bits = slice_bits(mask);
+        automatic logic [REC_W-1:0] word = pack_record(r);
+        automatic logic [REC_W-1:0] bits = slice_bits(mask);
         port.write <= 1'b1;
         port.write_slot <= SLOT_W'(s);
         port.write_mask <= mask;
@@ -335,10 +335,10 @@ module tb_order_store_core #(
       int behind_checked = 0;
 
       for (int step = 0; step < 4000; step++) begin
-        int unsigned set_slot = $urandom_range(span - 1);
-        int unsigned clear_slot = $urandom_range(span - 1);
-        bit do_set = $urandom_range(1);
-        bit do_clear = $urandom_range(2) == 0 && !(do_set && clear_slot == set_slot);
+        automatic int unsigned set_slot = $urandom_range(span - 1);
+        automatic int unsigned clear_slot = $urandom_range(span - 1);
+        automatic bit do_set = $urandom_range(1);
+        automatic bit do_clear = $urandom_range(2) == 0 && !(do_set && clear_slot == set_slot);
 
         // Results of the previous step
         if (behind_pending) begin
