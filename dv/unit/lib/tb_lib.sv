@@ -98,6 +98,7 @@ module tb_lib;
   logic [WIDTH-1:0] ram_expected[$];
   logic [WIDTH-1:0] flop_expected[$];
   logic [SP_SLICE*SP_SLICES-1:0] sp_model[int];
+  logic [         SP_SLICES-1:0] sp_written[int];
   logic [SP_SLICE*SP_SLICES-1:0] sp_expected;
   bit sp_check;
   int errors = 0;
@@ -169,14 +170,19 @@ module tb_lib;
         errors++;
       end
       sp_check = 0;
-      if (sp_ce && sp_we == '0 && sp_model.exists(sp_addr) && !$isunknown(sp_model[sp_addr])) begin
+      // Words with every slice written, since a two-state simulator has no X to mark the rest
+      if (sp_ce && sp_we == '0 && sp_written.exists(sp_addr) && sp_written[sp_addr] == '1) begin
         sp_check = 1;
         sp_expected = sp_model[sp_addr];
       end
       if (sp_ce) begin
         for (int s = 0; s < SP_SLICES; s++) begin
           if (sp_we[s]) begin
-            if (!sp_model.exists(sp_addr)) sp_model[sp_addr] = 'x;
+            if (!sp_model.exists(sp_addr)) begin
+              sp_model[sp_addr]   = 'x;
+              sp_written[sp_addr] = '0;
+            end
+            sp_written[sp_addr][s] = 1'b1;
             sp_model[sp_addr][s*SP_SLICE+:SP_SLICE] = sp_wdata[s*SP_SLICE+:SP_SLICE];
           end
         end
