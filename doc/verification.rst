@@ -358,15 +358,131 @@ The model still applies the rule, and the tests count which rule decided.
 Coverage
 ========
 
-The covergroups sample message types at ingress, reject and cancel reasons
-and phases from the observed outputs, auction updates with and without
-volume and their surplus side, fills per add and levels swept from
-the model, ports that hold TREADY low while a beat waits, and stalls on the
-report, market-data, AW and W channels. They are read from the simulator's
-coverage report or from Verilator's coverage files. The auction tests
-were run in the simulator only and have not been built under Verilator, so
-no line or branch coverage of ``hsm_auction`` or of the lane's uncross has
-been measured.
+Line and branch coverage is measured with Verilator, because the simulator
+counts neither. ``make coverage`` builds the testbench once for each file
+list and top named in the test lists, with line, branch and covergroup
+coverage on, and runs every test with the seed and plusargs that ``make
+test`` gives it, up to ``JOBS`` at a time. At most two builds run at once,
+because a build of the whole engine takes several GB. Verilator draws its
+own random values from the seed, so a test runs a different stream here
+than in the simulator. The coverage files of all runs are merged by
+``verilator_coverage`` into ``build/coverage/coverage.dat``, which
+``dv/coverage/report.py`` reads to print the figures, the cover points and
+PASS or FAIL. Every missed line and branch is written to
+``build/coverage/missed.txt``, and ``coverage.info`` holds the merged data
+in LCOV form.
+
+The figure counts the files of ``rtl/hsm.f``, grouped by their folder under
+``rtl/``. Checkers, binds, macro models and testbenches are not
+instrumented (``dv/coverage/coverage.vlt``). A line is covered when the
+statement block that holds it has run. A branch is an arm of an ``if``
+(the implied else of an ``if`` without one included), a ``case`` item, or
+a side of a conditional operator. Instances of a module and runs of
+different builds are merged, so a line of the lane counts once however many
+lanes hold it.
+
+The following table gives the targets. Every unit and the total must meet
+both figures, and every bin of every planned cover point must be hit.
+
+.. table:: Coverage targets
+
+   =========================== ===========
+   Figure                      Target
+   =========================== ===========
+   Lines                       90%
+   Branches                    90%
+   Planned cover point bins    all hit
+   =========================== ===========
+
+Four tests of ``make test`` do not run under Verilator. They are
+``top_auction_open_all`` of ``dv/tests/hsm_tb_full.f`` and
+``top_hot_instrument``, ``top_sram_accesses`` and
+``top_activity_heartbeats`` of ``dv/tests/hsm_tb_figures.f``. Each of these
+lists needs a build of the whole engine of its own, at the full size or
+with the lane probe, and the two builds would take the coverage step past
+its time budget. The RTL they run is that of the one-lane and four-lane
+builds at other sizes, and the figures they measure are not coverage.
+``top_reset_traffic`` runs on the ``hsm_tb.f`` build with Verilator's
+random initial values (``+verilator+rand+reset+2``). These also randomize
+variables of the testbench that have no initializer, whereas the simulator
+randomizes ``hsm_top`` alone.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``. Each entry names a
+file, a piece of text that must match exactly one line of it, and the
+reason. Every line and branch point on the matched line leaves the figure.
+The report fails on an entry that matches no line, several lines or a line
+without a coverage point, so every entry is checked again when a file is
+edited or split.
+
+The planned cover points are listed in ``dv/coverage/cover_points.txt``, one
+``covergroup.coverpoint`` a line. Verilator returns 0 from
+``get_coverage()``, so the report reads the count of each bin from the
+coverage file. The covergroups sample message types at ingress, reject and
+cancel reasons and phases from the observed outputs, auction updates with
+and without volume and their surplus side, fills per add and levels swept
+from the model, ports that hold TREADY low while a beat waits, and stalls
+on the report, market-data, AW and W channels.
+
+``make coverage`` fails on a build failure, a test failure under Verilator,
+a run without a coverage file, a planned cover point absent from the data
+or one in the data that the list lacks, an unparsed line, a stale
+exclusion, or a missed target. A test that fails under Verilator alone is
+listed in ``dv/known_issues.txt`` with its reason.
+
+Verilator differs from the simulator in two ways that the unit benches
+had to allow for. A variable declared with an initializer in a static block
+takes its value once, so such variables in ``always`` and ``initial`` loops
+are declared ``automatic`` or assigned apart from their declaration. A
+two-state build has no X, so the library bench marks written RAM slices
+itself rather than testing the model word for X. Verilator 5.052 also
+never counts a statement that returns from a function, so the return-only
+case items of the merger's type decode and of the register map decode are
+listed as exclusions with that reason.
+
+The following table gives the figures measured so far with the steps of
+``make coverage``. Each build was made by its rule, its tests were run by
+the target's runner with the target's options, and the coverage files of
+the passing runs were merged and reported as the target does. The runs took
+place one list at a time on a shared machine and cover 164 of the 192
+tests. Not yet run are the 13 tests of ``hsm_tb_l4.f`` and the 15 unit
+tests of the tops ``tb_lane_small``, ``tb_lane_full``, ``tb_lane_layout``
+and ``tb_order_store_large``, so these are the figures of a partial run,
+and ``make coverage`` has not yet completed as a whole.
+
+.. table:: Coverage of the RTL, partial run
+
+   =========== =================== ===================
+   Unit        Lines               Branches
+   =========== =================== ===================
+   csr         214/214 (100%)      99/99 (100%)
+   ingress     362/362 (100%)      169/169 (100%)
+   journal     275/287 (95.8%)     139/145 (95.9%)
+   lane        2622/2634 (99.5%)   1020/1042 (97.9%)
+   lib         85/85 (100%)        65/66 (98.5%)
+   merger      195/195 (100%)      95/95 (100%)
+   router      504/507 (99.4%)     214/217 (98.6%)
+   sequencer   168/168 (100%)      83/83 (100%)
+   top         15/15 (100%)        9/9 (100%)
+   Total       4440/4467 (99.4%)   1893/1925 (98.3%)
+   =========== =================== ===================
+
+The folders ``rtl/if`` and ``rtl/pkg`` hold no coverage points, because
+interfaces hold no statements and Verilator counts none inside the package
+functions. The journal misses the carry of its 64-bit formed and committed
+record counters into their high halves. Both reset to zero with no load
+path, and the low half wraps only after 2^32 records, so no test reaches
+them. They stay in the figure as misses. Of the 71 bins of the planned
+cover points, 70 are hit. The bin ``deep`` of ``fill_cg.levels_cp`` (an
+order that sweeps 16 to 255 levels) is not hit, so the cover-point target
+is missed.
+
+The one-lane build of the testbench took 17 minutes of processor time and
+a unit bench one to two minutes. The 47 one-lane top-level tests took 24
+minutes of processor time and the 117 unit tests that ran took 10. Scaled
+to the whole subset, that is about 110 minutes of processor time, or about
+14 minutes on 8 free cores if the builds and runs kept every core busy.
+This estimate is over the budget of about 12 minutes, and the time of
+``make coverage`` has not been measured.
 
 Results
 =======
