@@ -443,11 +443,12 @@ The following table gives the figures measured so far with the steps of
 ``make coverage``. Each build was made by its rule, its tests were run by
 the target's runner with the target's options, and the coverage files of
 the passing runs were merged and reported as the target does. The runs took
-place one list at a time on a shared machine and cover 164 of the 192
-tests. Not yet run are the 13 tests of ``hsm_tb_l4.f`` and the 15 unit
-tests of the tops ``tb_lane_small``, ``tb_lane_full``, ``tb_lane_layout``
-and ``tb_order_store_large``, so these are the figures of a partial run,
-and ``make coverage`` has not yet completed as a whole.
+place one list at a time on a shared machine. Of the 192 tests, 164 ran
+and passed, and ``order_store_large`` ran and failed under Verilator alone
+(it is listed in ``dv/known_issues.txt``). Not yet run are the 13 tests of
+``hsm_tb_l4.f`` and the 14 unit tests of the tops ``tb_lane_small``,
+``tb_lane_full`` and ``tb_lane_layout``, so these are the figures of a
+partial run, and ``make coverage`` has not yet completed as a whole.
 
 .. table:: Coverage of the RTL, partial run
 
