@@ -201,9 +201,12 @@ def main():
         print(f"tests: {summary}")
         if int(match.group(2)) or not int(match.group(1)):
             failures.append("tests failed")
+    # A failed run is judged by the runner, a passed one must leave its data
     for run in sorted(path for path in args.runs.iterdir() if path.is_dir()):
-        if not (run / "coverage.dat").exists():
-            failures.append(f"test {run.name} wrote no coverage file")
+        log = run / "sim.log"
+        passed = log.exists() and "TEST PASSED" in log.read_text(errors="replace").splitlines()
+        if passed and not (run / "coverage.dat").exists():
+            failures.append(f"test {run.name} passed but wrote no coverage file")
 
     for failure in failures:
         print(f"FAIL: {failure}")
