@@ -818,13 +818,22 @@ class hsm_tb_tests;
     expect_true(env.book.cancel_count[C_MASS] == env.config_.lane_slots - 100, "one report per cancelled order");
   endtask
 
-  // A sweep of all 256 levels with cancel-resting firing in the middle
+  // A sweep of 40 levels, then of all 256 with cancel-resting in the middle
   task corner_sweep();
     int own = 0 * 256 + 2;
     int mate = 5 * 256 + 2;
     int other = 1 * 256 + 2;
     begin_test(60);
     traffic.gap_max_ns = 2;
+
+    // partial sweep of 40 levels first
+    for (int level = 0; level < 40; level++) begin
+      traffic.send(traffic.add(other, 31, 1, traffic.base(31) + level, 2), 1);
+    end
+    wait_sent();
+    traffic.send(traffic.add(own, 31, 0, traffic.base(31) + 39, 80, TIF_IOC), 0);
+    wait_sent();
+
     for (int level = 0; level < LEVELS; level++) begin
       traffic.send(traffic.add(other, 30, 1, traffic.base(30) + level, 2), 1);
       if (level == 128) traffic.send(traffic.add(mate, 30, 1, traffic.base(30) + level, 3), 5);
