@@ -107,7 +107,7 @@ test-long:
 # full-size and figure lists are left out (doc/verification.rst, Coverage).
 COV_DIR        := $(BUILD)/coverage
 COV_LISTS      := dv/tests/tests.list $(sort $(wildcard dv/unit/*/tests.list))
-COV_SKIP       := dv/tests/hsm_tb_full.f dv/tests/hsm_tb_figures.f
+COV_SKIP       := dv/tests/hsm_tb_full.f dv/tests/hsm_tb_figures.f dv/tests/hsm_tb_l4.f
 COV_TABLE      := $(shell sed -e 's/\#.*//' $(COV_LISTS) | awk 'NF >= 4 {print $$1 ":" $$2 ":" $$3}')
 COV_KEPT       := $(foreach row,$(COV_TABLE),$(if $(filter $(COV_SKIP),$(word 2,$(subst :, ,$(row)))),,$(row)))
 COV_TESTS      := $(foreach row,$(COV_KEPT),$(word 1,$(subst :, ,$(row))))
