@@ -20,3 +20,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/hsm_axi_wr_if.sv" -match "*'bresp'[0]
 // Journal ring base
 // The ring starts on a 4 KiB page, so the low 12 bits of the base are not read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/hsm_cfg_if.sv" -match "*'jrn_base'[11:0]*"
+
+// Sequencer port count
+// The sequencer takes its port count as a parameter named after the package
+// constant it defaults to, so that the proofs can build it with four ports.
+lint_off -rule VARHIDDEN -file "*rtl/sequencer/hsm_sequencer.sv" -match "*'NUM_PORTS'*"
+lint_off -rule VARHIDDEN -file "*rtl/sequencer/hsm_seq_horizon.sv" -match "*'NUM_PORTS'*"

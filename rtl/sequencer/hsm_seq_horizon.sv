@@ -5,7 +5,8 @@
 module hsm_seq_horizon
   import hsm_pkg::*;
 #(
-    parameter int KEY_W = TS_W + PORT_W
+    parameter int NUM_PORTS = hsm_pkg::NUM_PORTS,
+    parameter int KEY_W     = TS_W + PORT_W
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -61,8 +62,8 @@ module hsm_seq_horizon
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enable_history <= '0;
-    end else if ({enable_history[STAGES-2:1], enable} != enable_history) begin
-      enable_history <= {enable_history[STAGES-2:1], enable};
+    end else if ((STAGES - 1)'({enable_history, enable}) != enable_history) begin
+      enable_history <= (STAGES - 1)'({enable_history, enable});
     end
   end
 

@@ -4,7 +4,9 @@
 
 module hsm_sequencer
   import hsm_pkg::*;
-(
+#(
+    parameter int NUM_PORTS = hsm_pkg::NUM_PORTS
+) (
     input logic                            clk,
     input logic                            rst_n,
     input logic                 [TS_W-1:0] tod,
@@ -184,7 +186,8 @@ module hsm_sequencer
   assign horizon_enable = |head_valid || |head_q;
 
   hsm_seq_horizon #(
-      .KEY_W(KEY_W)
+      .NUM_PORTS(NUM_PORTS),
+      .KEY_W    (KEY_W)
   ) u_horizon (
       .clk       (clk),
       .rst_n     (rst_n),
