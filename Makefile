@@ -37,14 +37,14 @@ PNR_CONFIG  := syn/config.mk
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_ROWS  := $(shell tail -n +2 $(MUTANT_TABLE) 2>/dev/null | grep -c . || true)
 
-.PHONY: ci check-tools versions lint elab test test-long mutants synth pnr-synth pnr clean \
+.PHONY: ci check-tools versions lint elab test test-long formal mutants synth pnr-synth pnr clean \
         $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
 # ----------------------------------------------------------------------------
 # Continuous integration
 # ----------------------------------------------------------------------------
 # Every step runs even after a failure, and the test summary closes the log.
-CI_STEPS := check-tools lint elab test $(if $(filter-out 0,$(MUTANT_ROWS)),mutants)
+CI_STEPS := check-tools lint elab test formal $(if $(filter-out 0,$(MUTANT_ROWS)),mutants)
 
 ci:
 	@status=0; rm -f $(BUILD)/test/summary.txt; \
@@ -57,7 +57,7 @@ ci:
 	exit $$status
 
 check-tools:
-	@for command in verilator slang eqy yosys $(TOOL_COMMANDS); do \
+	@for command in verilator slang eqy yosys sby $(TOOL_COMMANDS); do \
 	  command -v $$command > /dev/null || { echo "$$command is not on PATH"; exit 1; }; \
 	done
 
@@ -97,6 +97,17 @@ test:
 # Long random runs, outside CI
 test-long:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --tests dv/tests/long.list $(if $(T),--filter '$(T)')
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+# Every dv/formal/*/*.sby runs into build/formal/<name>/. make formal P=name
+# runs one proof, P takes globs separated by commas.
+FORMAL_TIMEOUT ?= 480
+
+formal:
+	$(PYTHON) dv/formal/run.py --build $(BUILD) --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT) \
+	  $(if $(P),--filter '$(P)')
 
 # ----------------------------------------------------------------------------
 # Mutants

@@ -1,8 +1,8 @@
 # ============================================================================
 # seq_mask.sby : proof that a release never sees the held mask_q
 # ============================================================================
-# Run from the repository root:
-#   sby -f -d build/seq_mask dv/unit/sequencer/seq_mask.sby
+# make formal runs it from the repository root as
+#   sby -f -d build/formal/seq_mask dv/formal/sequencer/seq_mask.sby
 
 [options]
 mode prove
@@ -23,6 +23,6 @@ rtl/if/hsm_cfg_if.sv
 rtl/if/hsm_stat_if.sv
 rtl/sequencer/hsm_seq_horizon.sv
 rtl/sequencer/hsm_sequencer.sv
-dv/unit/sequencer/seq_mask_check.sv
-dv/unit/sequencer/seq_mask_bind.sv
-dv/unit/sequencer/seq_mask_top.sv
+dv/formal/sequencer/seq_mask_check.sv
+dv/formal/sequencer/seq_mask_bind.sv
+dv/formal/sequencer/seq_mask_top.sv
