@@ -26,3 +26,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/hsm_cfg_if.sv" -match "*'jrn_base'[11
 // constant it defaults to, so that the proofs can build it with four ports.
 lint_off -rule VARHIDDEN -file "*rtl/sequencer/hsm_sequencer.sv" -match "*'NUM_PORTS'*"
 lint_off -rule VARHIDDEN -file "*rtl/sequencer/hsm_seq_horizon.sv" -match "*'NUM_PORTS'*"
+lint_off -rule VARHIDDEN -file "*rtl/sequencer/hsm_sequencer_chk.sv" -match "*'NUM_PORTS'*"

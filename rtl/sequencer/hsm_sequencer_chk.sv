@@ -4,21 +4,33 @@
 
 module hsm_sequencer_chk
   import hsm_pkg::*;
-(
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        run,
-    input logic                        seq_base_load,
-    input logic        [    SEQ_W-1:0] seq_base,
-    input logic        [NUM_PORTS-1:0] head_valid,
-    input port_entry_t                 head         [NUM_PORTS],
-    input logic        [NUM_PORTS-1:0] pop,
-    input logic                        out_valid,
-    input seq_msg_t                    out_data,
-    input logic                        fire
+#(
+    parameter int NUM_PORTS = hsm_pkg::NUM_PORTS,
+    parameter int BOUND_HORIZON = 5,
+    parameter int BOUND_TIME = 5
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          run,
+    input logic                          seq_base_load,
+    input logic        [      SEQ_W-1:0] seq_base,
+    input logic        [       TS_W-1:0] tod,
+    input logic        [     HOLD_W-1:0] hold_window,
+    input logic        [  NUM_PORTS-1:0] head_valid,
+    input port_entry_t                   head         [NUM_PORTS],
+    input logic        [TS_W+PORT_W-1:0] mark         [NUM_PORTS],
+    input logic        [  NUM_PORTS-1:0] active,
+    input logic        [  NUM_PORTS-1:0] pop,
+    input logic                          out_valid,
+    input seq_msg_t                      out_data,
+    input logic                          journal_ready,
+    input logic                          router_ready,
+    input logic                          fire
 );
 
   localparam int KEY_W = TS_W + PORT_W;
+  localparam int WAIT_W = 4;
+  localparam logic [TS_W-1:0] TOD_STEP_LIMIT = TS_W'(1) << 24;
 
   // ==========================================================================
   // Released key, frontier and sequence, kept here
@@ -95,6 +107,126 @@ module hsm_sequencer_chk
   end
 
   // ==========================================================================
+  // Release tests on the present inputs
+  // ==========================================================================
+
+  logic     [NUM_PORTS-1:0] time_ok;
+  logic     [NUM_PORTS-1:0] horizon_ok;
+  logic     [NUM_PORTS-1:0] smallest;
+  logic     [NUM_PORTS-1:0] active_q;
+  logic     [NUM_PORTS-1:0] joined;
+  logic                     popped_passes;
+  logic                     popped_time;
+  seq_msg_t                 popped_data;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_test
+    assign time_ok[p] = {1'b0, tod} >= {1'b0, head[p].key_ts} + (TS_W + 1)'(hold_window);
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      horizon_ok[p] = 1'b1;
+      smallest[p]   = head_valid[p];
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (q != p && active[q] && !(head_valid[q] ? key[p] < key[q] : key[p] < mark[q])) begin
+          horizon_ok[p] = 1'b0;
+        end
+        if (q != p && head_valid[q] && !(key[p] < key[q])) begin
+          smallest[p] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    popped_passes = 1'b1;
+    popped_time   = 1'b0;
+    popped_data   = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (pop[p]) begin
+        popped_passes         = time_ok[p] || horizon_ok[p];
+        popped_time           = time_ok[p];
+        popped_data.seq       = count_seq;
+        popped_data.port      = PORT_W'(p);
+        popped_data.injected  = head[p].injected;
+        popped_data.priv_firm = head[p].priv_firm;
+        popped_data.firm      = head[p].firm;
+        popped_data.msg       = head[p].msg;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Horizon floor, output count and wait
+  // ==========================================================================
+
+  // The floor is the largest key released by the horizon test alone. Only a
+  // port that has joined since may release below it, and then only by rank.
+  logic [    KEY_W-1:0] floor_key;
+  logic                 floor_valid;
+  logic [NUM_PORTS-1:0] rejoined;
+  logic                 pending;
+  logic [NUM_PORTS-1:0] due;
+  logic [NUM_PORTS-1:0] due_time;
+  logic [NUM_PORTS-1:0] due_q;
+  logic                 steady;
+  logic [   WAIT_W-1:0] wait_any;
+  logic [   WAIT_W-1:0] wait_time;
+  logic [     TS_W-1:0] tod_q;
+  logic                 floor_held;
+
+  assign joined = active & ~active_q;
+  assign due = smallest & (time_ok | horizon_ok);
+  assign due_time = smallest & time_ok;
+  assign steady     = run && journal_ready && router_ready && joined == '0
+                      && tod - tod_q < TOD_STEP_LIMIT;
+  assign floor_held = !floor_valid || popped_key >= floor_key
+                      || (|(pop & rejoined) && popped_key[KEY_W-1:PORT_W] >= floor_key[KEY_W-1:PORT_W]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q    <= '0;
+      floor_valid <= 1'b0;
+      rejoined    <= '0;
+      pending     <= 1'b0;
+      due_q       <= '0;
+      wait_any    <= '0;
+      wait_time   <= '0;
+      tod_q       <= '0;
+    end else begin
+      active_q <= active;
+      tod_q    <= tod;
+      if (|pop && !popped_time && (!floor_valid || popped_key > floor_key)) begin
+        floor_key   <= popped_key;
+        floor_valid <= 1'b1;
+        rejoined    <= joined;
+      end else begin
+        rejoined <= rejoined | joined;
+      end
+      pending <= |pop || (pending && !fire);
+      due_q   <= due;
+      if (|due && steady && !(|pop)) begin
+        wait_any <= (due == due_q) ? wait_any + 1'b1 : WAIT_W'(1);
+      end else begin
+        wait_any <= '0;
+      end
+      if (|due_time && steady && !(|pop)) begin
+        wait_time <= (due_time == due_q) ? wait_time + 1'b1 : WAIT_W'(1);
+      end else begin
+        wait_time <= '0;
+      end
+    end
+  end
+
+  seq_msg_t expect_data;
+
+  always_ff @(posedge clk) begin
+    if (|pop) begin
+      expect_data <= popped_data;
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
@@ -134,6 +266,29 @@ module hsm_sequencer_chk
 
   consecutive_seq :
   assert property (@(posedge clk) disable iff (!rst_n) |pop |=> out_data.seq == expect_seq);
+
+  release_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) |pop |-> popped_passes);
+
+  horizon_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) |pop |-> floor_held);
+
+  one_output_per_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == pending);
+
+  output_is_popped_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_data.seq == expect_data.seq && out_data.port == expect_data.port
+          && out_data.injected == expect_data.injected && out_data.priv_firm == expect_data.priv_firm
+          && out_data.firm == expect_data.firm && out_data.msg.client_id == expect_data.msg.client_id
+          && out_data.msg.timestamp == expect_data.msg.timestamp
+          && out_data.msg.session == expect_data.msg.session);
+
+  release_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_any <= WAIT_W'(BOUND_HORIZON));
+
+  release_bound_time :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_time <= WAIT_W'(BOUND_TIME));
 
   output_stable :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !fire |=> out_valid && $stable(
