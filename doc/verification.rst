@@ -523,6 +523,183 @@ The following table gives the result of ``make activity``.
    RAM wrapper accesses (RTL run)           0         0
    ======================================== ========= =====================
 
+Formal Proofs
+=============
+
+``make formal`` runs every SymbiYosys proof ``dv/formal/*/*.sby`` in its own
+folder ``build/formal/<name>/``, ``JOBS`` proofs at a time, and prints one
+line per proof with its engine, mode, depth (``unbounded`` for a proof by
+induction), result and seconds. A proof passes only when it ends in PASS.
+FAIL, UNKNOWN, ERROR, a missing status file or a run longer than
+``FORMAL_TIMEOUT`` (480 s) fails the target, except that a proof listed in
+``dv/known_issues.txt`` as ``make formal <name>`` may end in FAIL.
+``make formal P=seq_once`` runs one proof. Each property of a proof is also
+written as a concurrent assertion in the bound checker of its unit, so it
+runs in every simulation test. Lemmas that only serve the induction are not
+repeated there.
+
+Sequencer
+---------
+
+The sequencer proofs build ``hsm_sequencer`` with four ports
+(``NUM_PORTS`` 4). Every other width is that of the engine: 64-bit
+timestamps, time of day and sequence numbers, the 13-bit hold window and the
+4-bit rank ``(port - key_ts[3:0]) mod 16``. Four ports give a horizon tree
+of two register levels, so a watermark sample still passes a stage between
+the leaves and the root, and the 120 pairs of the matrix shrink to 6
+without changing the logic of a pair. The harness
+``dv/formal/sequencer/seq_formal.sv`` drives the port heads, watermarks,
+active flags, time of day and configuration from free inputs, constrained
+as the following table lists.
+
+.. table:: Sequencer proof assumptions
+
+   ================================================ =====================================
+   Assumption                                       Source
+   ================================================ =====================================
+   Reset in the first cycle, never again            Proof starts from reset
+   A head stays unchanged until it is popped        Port FIFO
+   The keys of one port never decrease              Ingress timestamp check
+   A watermark never decreases and never exceeds    Ingress watermark output (its checker
+   the key of the head                              ``hsm_ingress_chk``)
+   An inactive port shows no head                   ``active`` covers a draining FIFO
+   A port that becomes active has its watermark at  Re-enable rule of the sequencer
+   ``frontier_ts`` or above
+   The time of day never decreases, the hold        Interface specification
+   window is constant
+   ================================================ =====================================
+
+The proofs are listed in the following table with their results from
+``make formal``. All proofs but ``seq_order``, ``seq_order_delay``,
+``seq_once`` and ``seq_mask`` add the two assumptions of the ingress timing:
+a port shows a head only after it has been active for four cycles (the
+ingress pipeline takes six), and the time of day is at least 2^32 ns (a time
+core that counts from the epoch). ``seq_order_delay`` adds the first of them
+alone. ``seq_bound`` also assumes that the time of day
+advances by less than 2^24 ns a cycle, so its upper half steps at most once
+within the bound. A time of day that jumps by 2^32 ns or more in every cycle
+keeps the limit one step behind and can hold a due head for ever.
+
+.. table:: Sequencer proofs
+
+   ==================== ====================================== ============= ========= ==========
+   Proof                Property                               Engine, mode  Depth     Result
+   ==================== ====================================== ============= ========= ==========
+   seq_order            Release rule and horizon floor, with   smtbmc yices, unbounded  FAIL,
+                        any port timing                        prove, k 4              known
+                                                                                       issue
+   seq_order_delay      As seq_order, with heads held back     smtbmc yices, unbounded  FAIL,
+                        four cycles                            prove, k 8              known
+                                                                                       issue
+   seq_order_ingress    Release rule, with the ingress         smtbmc yices, unbounded  PASS
+                        assumptions                            prove, k 2
+   seq_floor            Horizon floor, with the ingress        smtbmc        unbounded  PASS
+                        assumptions                            bitwuzla,
+                                                               prove, k 2
+   seq_lemma_limit      Time limit stages against the time     smtbmc yices, unbounded  PASS
+                        of day                                 prove, k 4
+   seq_lemma_tree       Horizon tree against the watermarks    smtbmc yices, unbounded  PASS
+                                                               prove, k 4
+   seq_once             Every release leaves exactly once,     smtbmc yices, unbounded  PASS
+                        late flag                              prove, k 4
+   seq_bound            Release within 5 cycles once due       smtbmc yices, unbounded  PASS
+                                                               prove, k 8
+   seq_mask             Empty-port block of a release, at 16   smtbmc yices, unbounded  PASS
+                        ports                                  prove, k 3
+   ==================== ====================================== ============= ========= ==========
+
+The release rule is checked at every pop against the present inputs, not
+against the sequencer's own pipelined copies of them. The popped head must
+have a smaller key than every other head that has been visible for a cycle,
+and it must pass the time test (``tod - key_ts >= hold_window``, exact in 65
+bits) or the horizon test (its key below the head key of every other active
+port, or below the watermark key of an empty one). The horizon floor is the
+largest key released by the horizon test alone. No later release may fall
+below it, except a message of a port that has become active since, and then
+only at the floor's timestamp and below it by rank, as the specification
+allows.
+
+``seq_once`` checks that at most one port pops in a cycle, only from a valid
+head and only when the output register is free, that the output register is
+valid exactly when a pop is waiting to be taken, and that it holds the
+popped head, its port and the next sequence number, unchanged, until both
+sinks take it. One message, chosen by an arbitrary client ID that the
+harness gives to at most one head, is tracked whole: it is popped at most
+once, taken from the output at most once and only after its pop, and held
+in the output from its pop until it is taken. The late flag of every
+release must equal its key being below the largest key released before,
+for a message that is not injected. Together with ``seq_bound`` this gives
+a release exactly once for every head that becomes due. In the bound
+checker the tracked message becomes a count over all messages (the output
+is valid exactly when one pop has not yet been taken).
+
+``seq_bound`` counts the cycles in which the smallest head passes a release
+test and is not popped, while ``run`` and both sink readies are high and no
+port becomes active. The count restarts when any of these ends or another
+head becomes the smallest. It never exceeds 5, for the horizon test and the
+time test alike. The time of day passes three registers and the per-head
+flag before a time release, and a horizon release after a port empties
+waits for the tree to sample that port. Whether both tests reach 5 was not
+shown, so the bound may not be tight: a cover run of 16 cycles was stopped
+undecided after 40 minutes.
+
+``seq_order_ingress``, ``seq_floor`` and ``seq_bound`` assume the two
+lemma sets, which ``seq_lemma_limit`` and ``seq_lemma_tree`` prove on their
+own. The lemmas tie the stored state that rests while idle (the time limit
+stages and the horizon tree) to the present time of day and watermarks,
+which k-induction cannot see from an arbitrary start. ``seq_floor`` also
+assumes the release rule that ``seq_order_ingress`` proves. No proof
+assumes a property that depends on its own.
+
+``seq_order`` fails with a counterexample of four cycles, kept as a known
+issue. After reset, port 1 becomes active with the time of day at 0 and a
+hold window of 4,096 ns. In the next cycle ``limit_valid_q`` is set from the
+reset value of ``limit_borrow_q``, while ``limit_q`` still holds its reset
+value 0. A head with ``key_ts`` 0 that appears in that cycle is popped by
+the time test in the cycle after, although the time of day is below the
+hold window. ``seq_order_delay`` holds heads back for four cycles after a
+port becomes active and fails with a second counterexample, also kept as a
+known issue. The upper half of the time of day steps from 0 to
+``0x80000000`` while the low half is below the hold window, and for one
+cycle ``tod_high_less_q`` still holds the decrement of 0 (all ones), so the
+limit is ``0xffffffff_fffff000`` and every head passes the time test. In
+the engine the first case cannot occur, because a port shows its first head
+six cycles after it becomes active. The second needs a time of day that
+leaves the range below 2^32 ns while heads wait, which a time core counting
+from the epoch never does but the testbench time model can. Neither has
+shown in the tests run with the new assertions (the sequencer unit tests
+and five top-level tests).
+
+The following table gives the wall time of each proof in ``make formal``
+(one proof or a few at a time, ``P=...``) on the shared 8-core machine,
+whose load average stood between 40 and 100 during the runs.
+``seq_floor`` and ``seq_bound`` exceed ``FORMAL_TIMEOUT`` there and passed
+only with it raised (``FORMAL_TIMEOUT=1800`` and ``3000``). The target of
+about 8 minutes for the whole of ``make formal`` on an idle 8-core machine
+has not been measured.
+
+.. table:: Sequencer proof times
+
+   ==================== ========= ==================
+   Proof                Seconds   Result
+   ==================== ========= ==================
+   seq_order            45        FAIL, known issue
+   seq_order_delay      24        FAIL, known issue
+   seq_order_ingress    328       PASS
+   seq_floor            400       PASS
+   seq_lemma_limit      39        PASS
+   seq_lemma_tree       101       PASS
+   seq_once             229       PASS
+   seq_bound            1,365     PASS
+   seq_mask             42        PASS
+   ==================== ========= ==================
+
+The proofs leave out the following: reset under traffic and a change of
+the hold window while running, the 16-port size except for ``seq_mask``,
+the message fields other than those copied to the output register, and the
+counters and status outputs. ``seq_bound`` does not bound a head that other
+heads keep overtaking or a run in which ports keep becoming active.
+
 Mutants
 =======
 

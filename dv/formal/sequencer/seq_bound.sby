@@ -4,7 +4,7 @@
 
 [options]
 mode prove
-depth 12
+depth 8
 
 [engines]
 smtbmc yices

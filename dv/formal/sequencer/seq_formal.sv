@@ -644,13 +644,6 @@ module seq_formal
       assert (wait_time <= WAIT_W'(BOUND_TIME));
     end
   end
-
-  // Both bounds are reached
-  always_comb begin
-    if (live) begin
-      cover (wait_time == WAIT_W'(BOUND_TIME));
-      cover (wait_any == WAIT_W'(BOUND_HORIZON) && due_time == '0);
-    end
   end
 
 `endif

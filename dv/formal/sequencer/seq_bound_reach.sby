@@ -1,24 +1,0 @@
-# ============================================================================
-# seq_bound_reach.sby : both release bounds are reached
-# ============================================================================
-
-[options]
-mode cover
-depth 16
-
-[engines]
-smtbmc yices
-
-[script]
-read_slang -D SEQ_BOUND -D SEQ_INGRESS -D SEQ_ASSUME_LEMMAS --top seq_formal hsm_pkg.sv hsm_port_if.sv hsm_seq_if.sv hsm_cfg_if.sv hsm_stat_if.sv hsm_seq_horizon.sv hsm_sequencer.sv seq_formal.sv
-prep -top seq_formal
-
-[files]
-rtl/pkg/hsm_pkg.sv
-rtl/if/hsm_port_if.sv
-rtl/if/hsm_seq_if.sv
-rtl/if/hsm_cfg_if.sv
-rtl/if/hsm_stat_if.sv
-rtl/sequencer/hsm_seq_horizon.sv
-rtl/sequencer/hsm_sequencer.sv
-dv/formal/sequencer/seq_formal.sv
