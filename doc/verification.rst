@@ -582,31 +582,29 @@ keeps the limit one step behind and can hold a due head for ever.
 
 .. table:: Sequencer proofs
 
-   ==================== ====================================== ============= ========= ==========
+   ==================== ====================================== ============= ========= ===========
    Proof                Property                               Engine, mode  Depth     Result
-   ==================== ====================================== ============= ========= ==========
-   seq_order            Release rule and horizon floor, with   smtbmc yices, unbounded  FAIL,
-                        any port timing                        prove, k 4              known
-                                                                                       issue
-   seq_order_delay      As seq_order, with heads held back     smtbmc yices, unbounded  FAIL,
-                        four cycles                            prove, k 8              known
-                                                                                       issue
-   seq_order_ingress    Release rule, with the ingress         smtbmc yices, unbounded  PASS
+   ==================== ====================================== ============= ========= ===========
+   seq_order            Release rule and horizon floor, with   smtbmc yices, unbounded FAIL, known
+                        any port timing                        prove, k 4              issue
+   seq_order_delay      As seq_order, with heads held back     smtbmc yices, unbounded FAIL, known
+                        four cycles                            prove, k 8              issue
+   seq_order_ingress    Release rule, with the ingress         smtbmc yices, unbounded PASS
                         assumptions                            prove, k 2
-   seq_floor            Horizon floor, with the ingress        smtbmc        unbounded  PASS
+   seq_floor            Horizon floor, with the ingress        smtbmc        unbounded PASS
                         assumptions                            bitwuzla,
                                                                prove, k 2
-   seq_lemma_limit      Time limit stages against the time     smtbmc yices, unbounded  PASS
+   seq_lemma_limit      Time limit stages against the time     smtbmc yices, unbounded PASS
                         of day                                 prove, k 4
-   seq_lemma_tree       Horizon tree against the watermarks    smtbmc yices, unbounded  PASS
+   seq_lemma_tree       Horizon tree against the watermarks    smtbmc yices, unbounded PASS
                                                                prove, k 4
-   seq_once             Every release leaves exactly once,     smtbmc yices, unbounded  PASS
+   seq_once             Every release leaves exactly once,     smtbmc yices, unbounded PASS
                         late flag                              prove, k 4
-   seq_bound            Release within 5 cycles once due       smtbmc yices, unbounded  PASS
+   seq_bound            Release within 5 cycles once due       smtbmc yices, unbounded PASS
                                                                prove, k 8
-   seq_mask             Empty-port block of a release, at 16   smtbmc yices, unbounded  PASS
+   seq_mask             Empty-port block of a release, at 16   smtbmc yices, unbounded PASS
                         ports                                  prove, k 3
-   ==================== ====================================== ============= ========= ==========
+   ==================== ====================================== ============= ========= ===========
 
 The release rule is checked at every pop against the present inputs, not
 against the sequencer's own pipelined copies of them. The popped head must
