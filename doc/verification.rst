@@ -669,10 +669,11 @@ shown in the tests run with the new assertions (the sequencer unit tests
 and five top-level tests).
 
 The following table gives the wall time of each proof in ``make formal``
-(one proof or a few at a time, ``P=...``) on the shared 8-core machine,
-whose load average stood between 40 and 100 during the runs.
-``seq_floor`` and ``seq_bound`` exceed ``FORMAL_TIMEOUT`` there and passed
-only with it raised (``FORMAL_TIMEOUT=1800`` and ``3000``). The target of
+on the shared 8-core machine, whose load average stood between 40 and 80
+during the runs. Seven proofs ran together (``JOBS=4``), and ``seq_floor``
+and ``seq_bound`` ran on their own. These two exceeded ``FORMAL_TIMEOUT``
+there and passed only with it raised (``FORMAL_TIMEOUT=1800`` and
+``3000``). The target of
 about 8 minutes for the whole of ``make formal`` on an idle 8-core machine
 has not been measured.
 
@@ -681,15 +682,15 @@ has not been measured.
    ==================== ========= ==================
    Proof                Seconds   Result
    ==================== ========= ==================
-   seq_order            45        FAIL, known issue
-   seq_order_delay      24        FAIL, known issue
-   seq_order_ingress    328       PASS
+   seq_order            38        FAIL, known issue
+   seq_order_delay      29        FAIL, known issue
+   seq_order_ingress    69        PASS
    seq_floor            400       PASS
-   seq_lemma_limit      39        PASS
-   seq_lemma_tree       101       PASS
-   seq_once             229       PASS
+   seq_lemma_limit      16        PASS
+   seq_lemma_tree       55        PASS
+   seq_once             86        PASS
    seq_bound            1,365     PASS
-   seq_mask             42        PASS
+   seq_mask             20        PASS
    ==================== ========= ==================
 
 The proofs leave out the following: reset under traffic and a change of
