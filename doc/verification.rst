@@ -671,9 +671,8 @@ and five top-level tests).
 The following table gives the wall time of each proof in ``make formal``
 on the shared 8-core machine, whose load average stood between 40 and 80
 during the runs. Seven proofs ran together (``JOBS=4``), and ``seq_floor``
-and ``seq_bound`` ran on their own. These two exceeded ``FORMAL_TIMEOUT``
-there and passed only with it raised (``FORMAL_TIMEOUT=1800`` and
-``3000``). The target of
+and ``seq_bound`` ran apart. ``seq_bound`` exceeded ``FORMAL_TIMEOUT``
+there and passed only with it raised to 3,000 s. The target of
 about 8 minutes for the whole of ``make formal`` on an idle 8-core machine
 has not been measured.
 
@@ -685,7 +684,7 @@ has not been measured.
    seq_order            38        FAIL, known issue
    seq_order_delay      29        FAIL, known issue
    seq_order_ingress    69        PASS
-   seq_floor            400       PASS
+   seq_floor            67        PASS
    seq_lemma_limit      16        PASS
    seq_lemma_tree       55        PASS
    seq_once             86        PASS

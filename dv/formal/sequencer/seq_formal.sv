@@ -644,7 +644,6 @@ module seq_formal
       assert (wait_time <= WAIT_W'(BOUND_TIME));
     end
   end
-  end
 
 `endif
 
