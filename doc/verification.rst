@@ -671,8 +671,8 @@ and five top-level tests).
 The following table gives the wall time of each proof in ``make formal``
 on the shared 8-core machine, whose load average stood between 40 and 80
 during the runs. Seven proofs ran together (``JOBS=4``), and ``seq_floor``
-and ``seq_bound`` ran apart. ``seq_bound`` exceeded ``FORMAL_TIMEOUT``
-there and passed only with it raised to 3,000 s. The target of
+and ``seq_bound`` ran apart. An earlier run of ``seq_bound`` at a higher
+load took 1,365 s, beyond ``FORMAL_TIMEOUT``. The target of
 about 8 minutes for the whole of ``make formal`` on an idle 8-core machine
 has not been measured.
 
@@ -688,7 +688,7 @@ has not been measured.
    seq_lemma_limit      16        PASS
    seq_lemma_tree       55        PASS
    seq_once             86        PASS
-   seq_bound            1,365     PASS
+   seq_bound            308       PASS
    seq_mask             20        PASS
    ==================== ========= ==================
 
