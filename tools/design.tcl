@@ -38,4 +38,9 @@ set read_args [list -top $top]
 foreach param $::env(SYNTH_PARAMS) {
   lappend read_args -parameter $param
 }
+if {[info exists ::env(SYNTH_DEFINES)]} {
+  foreach define $::env(SYNTH_DEFINES) {
+    lappend read_args -define $define
+  }
+}
 read_rtl {*}$read_args {*}[read_file_list $::env(SYNTH_FILE_LIST)]

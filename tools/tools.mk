@@ -54,6 +54,11 @@ SYNTH_CMD = SYNTH_TOP="$(1)" SYNTH_FILE_LIST='$(2)' SYNTH_PARAMS='$(3)' \
   SYNTH_THREADS='$(shell nproc)' $(if $(7),SYNTH_INSTANCES='$(7)') \
   gatesyn $(TOOLS_DIR)/synth.tcl > $(6)/synth.log 2>&1 || { tail -n 40 $(6)/synth.log; exit 1; }
 
+# $(call PNR_SYNTH_CMD,top,file list,parameters,macros,sdc,output folder)
+# The netlist of a layout holds the library's integrated clock gate inside
+# hsm_clock_gate, whose enable the layout then times.
+PNR_SYNTH_CMD = SYNTH_DEFINES='HSM_ASAP7_CELLS=1' $(SYNTH_CMD)
+
 # ----------------------------------------------------------------------------
 # Place and route
 # ----------------------------------------------------------------------------
