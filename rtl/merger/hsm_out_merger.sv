@@ -5,7 +5,8 @@
 module hsm_out_merger
   import hsm_pkg::*;
 #(
-    parameter int NUM_LANES = FULL_LANES
+    parameter int NUM_LANES        = FULL_LANES,
+    parameter int EVENT_FIFO_DEPTH = 16
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -25,7 +26,6 @@ module hsm_out_merger
   // Source 0 is the direct path and source l + 1 is lane l, so the drain
   // order is ascending source index.
   localparam int NUM_SOURCES = NUM_LANES + 1;
-  localparam int EVENT_FIFO_DEPTH = 16;
   localparam int EVENT_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1);
   localparam int ORDER_COUNT_W = $clog2(ORDER_FIFO_DEPTH + 3);
   localparam int CHANNEL_DEPTH = 4;
