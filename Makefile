@@ -29,7 +29,13 @@ PARAMS_pnr  := NUM_LANES=1 LANE_INSTRUMENTS=64 LANE_SLOTS=4096
 BUILDS      := full pnr
 
 SDC         := syn/hsm.sdc
-PNR_CONFIG  := syn/config.mk
+
+# Layouts, one row each (name, top, parameters, reason)
+PNR_CONFIG   := syn/config.mk
+PNR_TABLE    := syn/layouts.tsv
+PNR_LIST     := rtl/pnr/pnr.f
+PNR_LAYOUTS  := $(shell tail -n +2 $(PNR_TABLE) 2>/dev/null | cut -f1)
+PNR_WRAPPERS := $(basename $(notdir $(filter rtl/pnr/%,$(shell sed -e 's@//.*@@' $(PNR_LIST) 2>/dev/null))))
 
 # Model checks, where the models exist
 -include model/model.mk
@@ -71,7 +77,8 @@ versions:
 # binds and checker ports are checked too. Waivers live in lint/.
 LINT_FILES := -f $(MACRO_LIST) -f $(RTL_LIST) -f $(CHK_LIST)
 
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
+      $(addprefix lint-pnr-,$(PNR_WRAPPERS))
 
 $(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
 	verilator --lint-only -Wall --timing --top-module $(TOP) \
@@ -80,6 +87,13 @@ $(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
 $(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
 	slang --quiet --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) \
 	  -f lint/slang.f $(LINT_FILES)
+
+# Layout wrappers, each as the top over the whole design
+.PHONY: $(addprefix lint-pnr-,$(PNR_WRAPPERS))
+$(addprefix lint-pnr-,$(PNR_WRAPPERS)): lint-pnr-%:
+	verilator --lint-only -Wall --timing --top-module $* lint/verilator.vlt lint/verilator_pnr.vlt \
+	  -f $(MACRO_LIST) -f $(PNR_LIST) -f $(CHK_LIST)
+	slang --quiet --top $* -f lint/slang.f -f $(MACRO_LIST) -f $(PNR_LIST) -f $(CHK_LIST)
 
 # ----------------------------------------------------------------------------
 # Elaboration check
@@ -125,15 +139,45 @@ synth:
 	done
 	$(PYTHON) tools/synth_table.py $(BUILD)/synth $(SYNTH_UNITS) | tee $(BUILD)/synth/units.txt
 
-# make pnr-synth stops after the synthesis of the one-lane build
-pnr-synth:
-	rm -rf $(BUILD)/pnr && mkdir -p $(BUILD)/pnr/synth
-	$(call SYNTH_CMD,$(TOP),$(RTL_LIST),$(PARAMS_pnr),$(MACRO_MODULES),$(SDC),$(BUILD)/pnr/synth,$(UNIT_PATHS))
-	$(PYTHON) tools/synth_table.py $(BUILD)/pnr synth:1
-	cat $(BUILD)/pnr/synth/units.txt
+# The one-lane engine synthesized whole, which times the paths between units
+synth-onelane:
+	rm -rf $(BUILD)/onelane && mkdir -p $(BUILD)/onelane/synth
+	$(call SYNTH_CMD,$(TOP),$(RTL_LIST),$(PARAMS_pnr),$(MACRO_MODULES),$(SDC),$(BUILD)/onelane/synth,$(UNIT_PATHS))
+	$(PYTHON) tools/synth_table.py $(BUILD)/onelane synth:1
+	cat $(BUILD)/onelane/synth/units.txt
 
-pnr: pnr-synth
-	$(call PNR_CMD,$(PNR_CONFIG),$(BUILD)/pnr)
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+# Each row of PNR_TABLE is one layout of a unit of the one-lane build (name,
+# top, parameters, reason), built from PNR_LIST with the unit constraints.
+# Layout NAME is synthesized into build/pnr/NAME/synth/ and laid out in
+# build/pnr/NAME/. make pnr L=name runs one.
+PNR_PARALLEL ?= 2
+PNR_CORES    ?= 3
+L            ?= $(PNR_LAYOUTS)
+
+# $(call pnr_field,layout,column)
+pnr_field = $(filter-out -,$(shell awk -F'\t' '$$1 == "$(1)" { print $$$(2) }' $(PNR_TABLE)))
+
+.PHONY: synth-onelane $(addprefix pnr-synth-,$(PNR_LAYOUTS)) $(addprefix pnr-,$(PNR_LAYOUTS))
+
+pnr-synth:
+	$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) $(addprefix pnr-synth-,$(L))
+
+pnr:
+	status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) $(addprefix pnr-,$(L)) || status=1; \
+	$(PYTHON) tools/pnr_table.py $(BUILD)/pnr $(L) | tee $(BUILD)/pnr/layouts.txt || status=1; \
+	exit $$status
+
+$(addprefix pnr-synth-,$(PNR_LAYOUTS)): pnr-synth-%:
+	rm -rf $(BUILD)/pnr/$* && mkdir -p $(BUILD)/pnr/$*/synth
+	$(call PNR_SYNTH_CMD,$(call pnr_field,$*,2),$(PNR_LIST),$(call pnr_field,$*,3),$(MACRO_MODULES),$(UNIT_SDC),$(BUILD)/pnr/$*/synth)
+
+$(addprefix pnr-,$(PNR_LAYOUTS)): pnr-%: pnr-synth-%
+	$(call PNR_CMD,$(PNR_CONFIG),$(BUILD)/pnr/$*) HSM_LAYOUT=$* NUM_CORES=$(PNR_CORES) \
+	  > $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -n 30 $(BUILD)/pnr/$*/flow.log; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Activity with heartbeats only

@@ -1,5 +1,5 @@
 # ============================================================================
-# config.mk : layout settings of the one-lane build
+# config.mk : layout settings of every unit layout
 # ============================================================================
 
 HSM_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
@@ -7,15 +7,22 @@ HSM_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
-export DESIGN_NAME         = hsm_top
-export DESIGN_NICKNAME     = hsm_top
+# make pnr sets HSM_LAYOUT to a name of syn/layouts.tsv, whose second column
+# gives the top module. Each layout works in its own folder, where its
+# netlist was synthesized into synth/.
+HSM_LAYOUT_TOP := $(shell awk -F'\t' '$$1 == "$(HSM_LAYOUT)" { print $$2 }' \
+                    $(HSM_ROOT)/syn/layouts.tsv)
+ifeq ($(HSM_LAYOUT_TOP),)
+  $(error layout '$(HSM_LAYOUT)' is not in syn/layouts.tsv)
+endif
+
+export DESIGN_NAME         = $(HSM_LAYOUT_TOP)
+export DESIGN_NICKNAME     = $(HSM_LAYOUT)
 export PLATFORM            = asap7
 
-# The netlist comes from make pnr, built with the one-lane parameters into
-# the synth folder of the same work folder, so any BUILD folder works
-export SYNTH_NETLIST_FILES = $(WORK_HOME)/synth/hsm_top.v
+export SYNTH_NETLIST_FILES = $(WORK_HOME)/synth/$(DESIGN_NAME).v
 export VERILOG_FILES       = $(SYNTH_NETLIST_FILES)
-export SDC_FILE            = $(HSM_ROOT)/syn/hsm.sdc
+export SDC_FILE            = $(HSM_ROOT)/syn/hsm_unit.sdc
 
 # ----------------------------------------------------------------------------
 # Macros
@@ -26,11 +33,8 @@ HSM_MACROS := $(basename $(notdir $(shell sed -e 's@//.*@@' $(HSM_ROOT)/rtl/hsm_
 export ADDITIONAL_LEFS     = $(foreach m,$(HSM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS     = $(foreach m,$(HSM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY     = fake.*
-
-# The ingress FIFO register files, the lane and the sequencer meet in one
-# region of the die, where narrow channels between macros overflowed in
-# global routing. An 8 um halo and a lower density spread that region.
-export MACRO_PLACE_HALO    = 8 8
+export MACRO_PLACE_HALO    = $(or $(HALO_$(HSM_LAYOUT)),4 4)
+export POST_MACRO_PLACE_TCL = $(HSM_ROOT)/syn/macro_snap.tcl
 
 # ----------------------------------------------------------------------------
 # Corners
@@ -43,11 +47,40 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION    = 40
+# Utilization, density and pin layers by layout, where the defaults do not
+# route. The sequencer (8,016 port bits, the heads of all 16 ports) and the
+# register block (5,292) are sized by their pins rather than their cells,
+# so their pins take two layers each way.
+UTILIZATION_DEFAULT        = 50
+DENSITY_DEFAULT            = 0.60
+PINS_H_DEFAULT             = M4
+PINS_V_DEFAULT             = M5
+
+# The ingress port holds 16 RAM macros, whose pins face each other across
+# the channels. An 8 um halo and a lower utilization widen those channels.
+UTILIZATION_ingress        = 35
+HALO_ingress               = 8 8
+
+UTILIZATION_sequencer      = 18
+PINS_H_sequencer           = M4 M6
+PINS_V_sequencer           = M5 M7
+UTILIZATION_csr            = 40
+PINS_H_csr                 = M4 M6
+PINS_V_csr                 = M5 M7
+
+export CORE_UTILIZATION    = $(or $(UTILIZATION_$(HSM_LAYOUT)),$(UTILIZATION_DEFAULT))
+export PLACE_DENSITY       = $(or $(DENSITY_$(HSM_LAYOUT)),$(DENSITY_DEFAULT))
+export IO_PLACER_H         = $(or $(PINS_H_$(HSM_LAYOUT)),$(PINS_H_DEFAULT))
+export IO_PLACER_V         = $(or $(PINS_V_$(HSM_LAYOUT)),$(PINS_V_DEFAULT))
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
-export PLACE_DENSITY       = 0.45
 
 # Timing repair waits for placement, because rst_n is buffered only there and
 # a floorplan repair would size gates against one unbuffered net.
 export REMOVE_ABC_BUFFERS  = 1
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+# Timing by corner, routed nets and clock gate checks of the final layout
+export POST_FINAL_REPORT_TCL = $(HSM_ROOT)/syn/final_report.tcl

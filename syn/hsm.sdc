@@ -12,8 +12,18 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Port budgets
 # Inputs come from and outputs go to registers of the neighbouring block,
 # which gets 0.3 of the cycle on its side of each port. That block launches
-# and captures on the same clock tree as this one, so its data arrives no
-# earlier than the tree's insertion delay plus a clock-to-q.
+# and captures on a clock tree of its own, so its port times count from a
+# virtual clock (clk_port) whose source latency stands for that tree. The
+# latency is a stated figure, so the budgets do not move with the netlist,
+# and -source keeps it once the tree is built. Until then clk carries the
+# same figure as ideal latency, which the propagated tree replaces after
+# clock tree synthesis.
+set tree_latency 150
+
+create_clock -name clk_port -period $clk_period
+set_clock_latency -source $tree_latency [get_clocks clk_port]
+set_clock_latency $tree_latency [get_clocks clk]
+
 set input_max  [expr {$clk_period * 0.30}]
 set input_min  [expr {$clk_period * 0.25}]
 set output_max [expr {$clk_period * 0.30}]
@@ -22,22 +32,10 @@ set output_min [expr {$clk_period * 0.05}]
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
-# In layout the port delays count from the clock pin of one register, so
-# they follow the propagated tree (0.8 to 1.1 ns of insertion delay in the
-# one-lane layout). Counted from the ideal edge instead, every input would
-# be buffered for hold and every output would lose the insertion delay.
-# Under the ideal clock of synthesis and placement the pin adds nothing.
-set port_reference {}
-if {![info exists prelayout]
-    && ![catch {all_registers -edge_triggered -clock_pins} register_clock_pins]
-    && [llength $register_clock_pins] > 0} {
-  set port_reference [list -reference_pin [lindex $register_clock_pins 0]]
-}
-
-set_input_delay -max $input_max -clock clk {*}$port_reference $data_inputs
-set_input_delay -min $input_min -clock clk {*}$port_reference $data_inputs
-set_output_delay -max $output_max -clock clk {*}$port_reference $data_outputs
-set_output_delay -min $output_min -clock clk {*}$port_reference $data_outputs
+set_input_delay -max $input_max -clock clk_port $data_inputs
+set_input_delay -min $input_min -clock clk_port $data_inputs
+set_output_delay -max $output_max -clock clk_port $data_outputs
+set_output_delay -min $output_min -clock clk_port $data_outputs
 
 # Reset before layout
 # rst_n reaches every control flop and stays unbuffered until placement,

@@ -1,12 +1,25 @@
 # ============================================================================
 # hsm_unit.sdc : 600 MHz clock and port budgets of one unit
 # ============================================================================
-# Times in ps. The full-size synthesis builds each unit on its own with
-# these constraints. Every port of a unit faces another unit, which takes
-# 0.3 of the cycle on its side, as the engine ports do in hsm.sdc.
+# Times in ps, the unit of the ASAP7 libraries. The full-size synthesis and
+# every layout of make pnr build one unit with these constraints.
 
 set clk_period 1667
 create_clock -name clk -period $clk_period [get_ports clk]
+
+# Port budgets
+# Every port of a unit faces another unit, which takes 0.3 of the cycle on
+# its side. That unit launches and captures on a clock tree of its own, so
+# its port times count from a virtual clock (clk_port) whose source latency
+# stands for that tree. The latency is a stated figure, so the budgets do
+# not move with the netlist, and -source keeps it once the tree is built.
+# Until then clk carries the same figure as ideal latency, which the
+# propagated tree replaces after clock tree synthesis.
+set tree_latency 150
+
+create_clock -name clk_port -period $clk_period
+set_clock_latency -source $tree_latency [get_clocks clk_port]
+set_clock_latency $tree_latency [get_clocks clk]
 
 set input_max  [expr {$clk_period * 0.30}]
 set input_min  [expr {$clk_period * 0.25}]
@@ -16,12 +29,15 @@ set output_min [expr {$clk_period * 0.05}]
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk $data_outputs
-set_output_delay -min $output_min -clock clk $data_outputs
+set_input_delay -max $input_max -clock clk_port $data_inputs
+set_input_delay -min $input_min -clock clk_port $data_inputs
+set_output_delay -max $output_max -clock clk_port $data_outputs
+set_output_delay -min $output_min -clock clk_port $data_outputs
 
-# Reset before layout, as in hsm.sdc
+# Reset before layout
+# rst_n reaches every control flop and stays unbuffered until placement,
+# so synthesis would see one huge net and relax the whole clock. Synthesis
+# sets prelayout and leaves rst_n untimed, layout times it as an input.
 if {[info exists prelayout]} {
   set_false_path -from [get_ports rst_n]
 }
