@@ -65,6 +65,10 @@ UTILIZATION_sequencer      = 18
 PINS_H_sequencer           = M4 M6
 PINS_V_sequencer           = M5 M7
 UTILIZATION_csr            = 40
+
+# The instrument table RAM (fakeram7_2048x39) is 166.6 um tall, more than
+# the side of a router die at the default utilization
+UTILIZATION_router         = 35
 PINS_H_csr                 = M4 M6
 PINS_V_csr                 = M5 M7
 

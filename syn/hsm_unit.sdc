@@ -9,17 +9,25 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 # Port budgets
 # Every port of a unit faces another unit, which takes 0.3 of the cycle on
-# its side. That unit launches and captures on a clock tree of its own, so
-# its port times count from a virtual clock (clk_port) whose source latency
-# stands for that tree. The latency is a stated figure, so the budgets do
-# not move with the netlist, and -source keeps it once the tree is built.
-# Until then clk carries the same figure as ideal latency, which the
-# propagated tree replaces after clock tree synthesis.
+# its side. That unit launches and captures on a clock tree of its own.
+# In layout its port times count from a virtual clock (clk_port) whose
+# source latency stands for that tree. The latency is a stated figure, so
+# the budgets do not move with the netlist, and -source keeps it once the
+# tree is built. Until then clk carries the same figure as ideal latency,
+# which the propagated tree replaces after clock tree synthesis.
+# Synthesis (prelayout) times the ports on clk itself with no latency,
+# which gives the same budgets under an ideal clock. On the virtual clock
+# synthesis built the journal input paths 94 ps slower (make synth).
 set tree_latency 150
 
-create_clock -name clk_port -period $clk_period
-set_clock_latency -source $tree_latency [get_clocks clk_port]
-set_clock_latency $tree_latency [get_clocks clk]
+if {[info exists prelayout]} {
+  set port_clock clk
+} else {
+  create_clock -name clk_port -period $clk_period
+  set_clock_latency -source $tree_latency [get_clocks clk_port]
+  set_clock_latency $tree_latency [get_clocks clk]
+  set port_clock clk_port
+}
 
 set input_max  [expr {$clk_period * 0.30}]
 set input_min  [expr {$clk_period * 0.25}]
@@ -29,10 +37,10 @@ set output_min [expr {$clk_period * 0.05}]
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
-set_input_delay -max $input_max -clock clk_port $data_inputs
-set_input_delay -min $input_min -clock clk_port $data_inputs
-set_output_delay -max $output_max -clock clk_port $data_outputs
-set_output_delay -min $output_min -clock clk_port $data_outputs
+set_input_delay -max $input_max -clock $port_clock $data_inputs
+set_input_delay -min $input_min -clock $port_clock $data_inputs
+set_output_delay -max $output_max -clock $port_clock $data_outputs
+set_output_delay -min $output_min -clock $port_clock $data_outputs
 
 # Reset before layout
 # rst_n reaches every control flop and stays unbuffered until placement,
