@@ -66,6 +66,15 @@ PINS_H_sequencer           = M4 M6
 PINS_V_sequencer           = M5 M7
 UTILIZATION_csr            = 40
 
+# The cancel and sweep engines reach both the order store and the price
+# ladder, so they too have more pins than their cells give room for
+UTILIZATION_cancel         = 12
+PINS_H_cancel              = M4 M6
+PINS_V_cancel              = M5 M7
+UTILIZATION_sweep          = 40
+PINS_H_sweep               = M4 M6
+PINS_V_sweep               = M5 M7
+
 # The instrument table RAM (fakeram7_2048x39) is 166.6 um tall, more than
 # the side of a router die at the default utilization
 UTILIZATION_router         = 35
