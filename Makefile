@@ -152,7 +152,8 @@ synth-onelane:
 # Each row of PNR_TABLE is one layout of a unit of the one-lane build (name,
 # top, parameters, reason), built from PNR_LIST with the unit constraints.
 # Layout NAME is synthesized into build/pnr/NAME/synth/ and laid out in
-# build/pnr/NAME/. make pnr L=name runs one.
+# build/pnr/NAME/. make pnr L=name runs one. The flow itself runs with -j1,
+# because two of its steps raced under the jobs of make pnr.
 PNR_PARALLEL ?= 2
 PNR_CORES    ?= 3
 L            ?= $(PNR_LAYOUTS)
@@ -176,7 +177,7 @@ $(addprefix pnr-synth-,$(PNR_LAYOUTS)): pnr-synth-%:
 	$(call PNR_SYNTH_CMD,$(call pnr_field,$*,2),$(PNR_LIST),$(call pnr_field,$*,3),$(MACRO_MODULES),$(UNIT_SDC),$(BUILD)/pnr/$*/synth)
 
 $(addprefix pnr-,$(PNR_LAYOUTS)): pnr-%: pnr-synth-%
-	$(call PNR_CMD,$(PNR_CONFIG),$(BUILD)/pnr/$*) HSM_LAYOUT=$* NUM_CORES=$(PNR_CORES) \
+	$(call PNR_CMD,$(PNR_CONFIG),$(BUILD)/pnr/$*) HSM_LAYOUT=$* NUM_CORES=$(PNR_CORES) -j1 \
 	  > $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -n 30 $(BUILD)/pnr/$*/flow.log; exit 1; }
 
 # ----------------------------------------------------------------------------
