@@ -117,7 +117,9 @@ module hsm_sequencer
   logic            limit_valid_next;
   logic [TS_W-1:0] limit_next;
 
-  assign limit_valid_next = !(limit_borrow_q && tod_high_q == '0);
+  // The decrement lags the upper half by a cycle, so a borrow is also
+  // refused while the decrement still holds that of a zero upper half.
+  assign limit_valid_next = !(limit_borrow_q && (tod_high_q == '0 || tod_high_less_q == '1));
   assign limit_next       = {limit_borrow_q ? tod_high_less_q : tod_high_q, limit_low_q};
 
   always_ff @(posedge clk) begin
@@ -135,14 +137,15 @@ module hsm_sequencer
   // at worst gives a lower limit for one cycle after the upper half steps.
   // The low half and the limit follow tod, which moves every cycle. The
   // upper half and the borrow load only when they change, so all of these
-  // registers are reset.
+  // registers are reset. The borrow resets set, so the limit stays invalid
+  // until the first sample of the time of day has reached it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tod_q           <= '0;
       tod_high_q      <= '0;
       tod_high_less_q <= '1;
       limit_low_q     <= '0;
-      limit_borrow_q  <= 1'b0;
+      limit_borrow_q  <= 1'b1;
       limit_q         <= '0;
     end else begin
       if (|active) begin
