@@ -83,3 +83,21 @@ ACTIVITY_SYNTH_CMD = SYNTH_TOP='$(1)' SYNTH_FILE_LIST='$(2)' SYNTH_PARAMS='$(3)'
 
 # $(call NETLIST_SIM_CMD,file list,netlist,top,seed,plusargs)
 NETLIST_SIM_CMD = poppy sim -f $(1) $(2) $(ASAP7_CELL_MODELS) -nospecify --top $(3) --seed $(4) $(5)
+
+# ----------------------------------------------------------------------------
+# Equivalence of routed layouts
+# ----------------------------------------------------------------------------
+# Layout synthesis sets this define to put the library's integrated clock
+# gate inside hsm_clock_gate, so the reference is read with it too and the
+# gate cell has its partner there.
+EQUIV_DEFINES := HSM_ASAP7_CELLS=1
+EQUIV_CLOCKS  := clk
+EQUIV_WALL_S  := 3600
+EQUIV_THREADS := 4
+
+# $(call EQUIV_CMD,name,top,parameters,file list,macros,sdc,layout folder,output folder)
+# The name, top and parameters may name shell variables.
+EQUIV_CMD = EQUIV_LIBS='$(ASAP7_SLOW_LIBS) $(foreach m,$(5),$(ASAP7_LIB_DIR)/$(m).lib)' \
+  EQUIV_DONT_USE='$(ASAP7_DONT_USE)' EQUIV_DEFINES='$(EQUIV_DEFINES)' EQUIV_SDC='$(6)' \
+  EQUIV_CLOCKS='$(EQUIV_CLOCKS)' EQUIV_WALL_S='$(EQUIV_WALL_S)' EQUIV_THREADS='$(EQUIV_THREADS)' \
+  $(TOOLS_DIR)/equiv.sh "$(1)" "$(2)" "$(3)" '$(4)' '$(7)' '$(8)'
