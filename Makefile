@@ -163,5 +163,32 @@ activity:
 	head -n 30 $(ACTIVITY_DIR)/always_by_module.txt; \
 	exit $$status
 
+# ----------------------------------------------------------------------------
+# Equivalence of the routed layouts
+# ----------------------------------------------------------------------------
+# Each row of the layout table (name, top, parameters, reason) is checked
+# against the RTL it was built from, with the RAM macros compared at their
+# pins. A layout without a routed netlist fails. make equiv L=name checks one.
+PNR_TABLE     ?= syn/layouts.tsv
+PNR_LIST      ?= $(RTL_LIST)
+EQUIV_DIR     := $(BUILD)/equiv
+EQUIV_LAYOUTS := $(shell tail -n +2 $(PNR_TABLE) 2>/dev/null | grep -v '^\#' | cut -f1)
+
+.PHONY: equiv
+equiv:
+	@test -n "$(or $(L),$(EQUIV_LAYOUTS))" || { echo "no layouts in $(PNR_TABLE)"; exit 1; }
+	@mkdir -p $(EQUIV_DIR)
+	@status=0; \
+	for name in $(or $(L),$(EQUIV_LAYOUTS)); do \
+	  top=$$(awk -F'\t' -v name=$$name '$$1 == name { print $$2 }' $(PNR_TABLE)); \
+	  params=$$(awk -F'\t' -v name=$$name '$$1 == name { print $$3 }' $(PNR_TABLE)); \
+	  if [ -z "$$top" ]; then \
+	    echo "$$name is not in $(PNR_TABLE)"; status=1; continue; \
+	  fi; \
+	  $(call EQUIV_CMD,$$name,$$top,$$params,$(PNR_LIST),$(MACRO_MODULES),$(UNIT_SDC),$(BUILD)/pnr,$(EQUIV_DIR)) \
+	    || status=1; \
+	done; \
+	exit $$status
+
 clean:
 	rm -rf $(BUILD)
