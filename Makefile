@@ -164,6 +164,36 @@ activity:
 	exit $$status
 
 # ----------------------------------------------------------------------------
+# Gate-level simulation
+# ----------------------------------------------------------------------------
+# The netlist of the one-lane synthesis runs one top-level test from
+# unknown values, with the model's checks and the check in the netlist shell
+# that every control output is known once reset ends. The netlist is
+# synthesized first when it is missing.
+GLS_DIR     := $(BUILD)/gls
+GLS_NETLIST := $(BUILD)/pnr/synth/$(TOP).v
+GLS_SYNTH   := pnr-synth
+GLS_TEST    := smoke_types
+GLS_SEED    := 1
+
+.PHONY: gls
+gls:
+	test -s $(GLS_NETLIST) || $(MAKE) --no-print-directory $(GLS_SYNTH)
+	rm -rf $(GLS_DIR) && mkdir -p $(GLS_DIR)
+	sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $(GLS_NETLIST) > $(GLS_DIR)/netlist.v
+	status=0; start=$$(date +%s); \
+	$(call NETLIST_SIM_CMD,dv/tests/hsm_tb_netlist_gls.f,$(GLS_DIR)/netlist.v,hsm_tb_top,$(GLS_SEED),\
+	  +TEST=$(GLS_TEST) +CONTROL_KNOWN) > $(GLS_DIR)/sim.log 2>&1 || status=1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	grep -E '^$(GLS_TEST):|^netlist:|^(ERROR|FATAL)' $(GLS_DIR)/sim.log | head -n 20 || true; \
+	grep -qx 'TEST PASSED' $(GLS_DIR)/sim.log || status=1; \
+	grep -qE '^netlist: [0-9]+ cycles, control outputs checked in [1-9]' $(GLS_DIR)/sim.log || status=1; \
+	! grep -qE '$(SIM_FAIL_PATTERN)' $(GLS_DIR)/sim.log || status=1; \
+	echo "gls: $(GLS_TEST) $$([ $$status = 0 ] && echo passed || echo failed) in $$seconds s" \
+	  | tee $(GLS_DIR)/result.txt; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
 # Equivalence of the routed layouts
 # ----------------------------------------------------------------------------
 # Each row of the layout table (name, top, parameters, reason) is checked

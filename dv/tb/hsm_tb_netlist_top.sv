@@ -109,4 +109,47 @@ module hsm_top
   logic unused_size;
   assign unused_size = ^{NUM_LANES, LANE_INSTRUMENTS, LANE_SLOTS};
 
+  // ==========================================================================
+  // Control outputs after reset
+  // ==========================================================================
+  // The netlist starts from unknown values. With +CONTROL_KNOWN, every
+  // one-bit control output must be 0 or 1 at each edge where rst_n is
+  // sampled high, which starts with the first cycle after reset ends.
+  localparam int CONTROL_W = NUM_PORTS + 11;
+
+  logic [CONTROL_W-1:0] control_outputs;
+  bit                   control_check;
+
+  initial control_check = $test$plusargs("CONTROL_KNOWN");
+
+  assign control_outputs = {
+    in_tready,
+    rpt_tvalid,
+    rpt_tlast,
+    md_tvalid,
+    md_tlast,
+    jrn_awlock,
+    jrn_awvalid,
+    jrn_wlast,
+    jrn_wvalid,
+    jrn_bready,
+    apb_pready,
+    apb_pslverr
+  };
+
+  a_control_known :
+  assert property (@(posedge clk) control_check && rst_n === 1'b1 |-> !$isunknown(control_outputs))
+  else $error("control output unknown after reset: %b", control_outputs);
+
+  // Cycle count of the run
+  longint cycles = 0;
+  longint checked_cycles = 0;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (control_check && rst_n === 1'b1) checked_cycles <= checked_cycles + 1;
+  end
+
+  final $display("netlist: %0d cycles, control outputs checked in %0d", cycles, checked_cycles);
+
 endmodule
