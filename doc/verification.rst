@@ -523,6 +523,106 @@ The following table gives the result of ``make activity``.
    RAM wrapper accesses (RTL run)           0         0
    ======================================== ========= =====================
 
+Gate-Level Simulation
+=====================
+
+``make gls`` runs one top-level test on the netlist of the one-lane build
+(64 instruments, 4,096 slots), which ``make pnr-synth`` writes. The
+netlist runs in the simulator on the ASAP7 standard-cell models with timing
+off. No cell model has an initial value, so every flop and latch starts
+unknown and leaves that state only through the reset and the traffic. The
+shell ``dv/tb/hsm_tb_netlist_top.sv`` stands in for ``hsm_top`` and takes
+the testbench parameters, and ``dv/tests/hsm_tb_netlist_gls.f`` lists the
+testbench without the bound checkers of the RTL and without the flop probes
+of the activity count.
+
+The test is ``smoke_types``. It loads the standard tables over APB, sends
+adds that rest and fill, IOC, FOK, market and iceberg orders,
+cancel-replace, cancels, mass cancels by session and by firm, a heartbeat,
+and reference and phase changes on four ports, and drains the engine. The
+reference model then checks every report, market-data update and journal
+burst, as in the RTL run, so the path from the ingress ports to all three
+output streams is covered in about 5,000 cycles.
+
+With ``+CONTROL_KNOWN`` the shell also asserts (``a_control_known``) that
+every one-bit control output in the following table is 0 or 1 at each
+rising clock edge at which ``rst_n`` is sampled high. The check starts
+with the first cycle after reset ends and fails the test at the first
+unknown bit.
+
+.. table:: Control outputs checked after reset
+
+   ============================== ==========================================
+   Interface                      Outputs
+   ============================== ==========================================
+   Order entry (16 ports)         ``in_tready``
+   Execution reports              ``rpt_tvalid``, ``rpt_tlast``
+   Market data                    ``md_tvalid``, ``md_tlast``
+   Journal (AXI4 write)           ``jrn_awvalid``, ``jrn_awlock``,
+                                  ``jrn_wvalid``, ``jrn_wlast``,
+                                  ``jrn_bready``
+   Registers (APB4)               ``apb_pready``, ``apb_pslverr``
+   ============================== ==========================================
+
+The following table gives the result of ``make gls``.
+
+.. table:: Gate-level simulation (``make gls``)
+
+   ======================================== ==================================
+   Quantity                                 Measured
+   ======================================== ==================================
+   Cycles simulated                         4,989
+   Cycles with the control outputs checked  4,979
+   Run time, peak memory                    76 s, 1.9 GB
+   Model checks                             pass (69 reports, 52 updates,
+                                            3 journal bursts)
+   Control outputs known after reset        fail, ``jrn_wlast`` unknown in
+                                            3,183 cycles
+   ======================================== ==================================
+
+``jrn_wlast`` comes from a journal flop without reset, so it stays unknown
+from the end of reset until the first write beat loads it. Every other
+control output is known in every checked cycle. The target fails and is
+listed in ``dv/known_issues.txt``.
+
+Equivalence
+===========
+
+``make equiv`` proves every routed layout of ``syn/layouts.tsv`` equal to
+the RTL it was built from. The table gives each layout its name, top
+module, parameters and the reason for its size. For each row the
+equivalence checker compares the routed netlist with a reference written
+from the same sources, defines and parameters as the layout synthesis.
+The stages of that synthesis guide the search, and where the layout
+folder lacks them a synthesis with the same settings writes them. A layout
+without a routed netlist fails.
+
+The RAM macros are black boxes in both designs and are compared at their
+pins. The macros have only behavioural simulation models of our own
+(``rtl/lib/macros/``), so there is no reference for their contents. The
+clock gates are read as the library's integrated clock gate cell in both
+designs, because layout synthesis puts that cell inside ``hsm_clock_gate``.
+The latch model that stands for the cell in simulation is not compared with
+it. Registers are matched freely, from any power-up state of the RTL that
+serves, and where the reference holds an x (a case without a default) the
+netlist may take any value there. Only a proof passes. A difference, a
+run without an answer within the wall budget of one hour, or a refused
+input fails.
+
+As a control, a copy of the routed journal netlist with one AND cell
+changed to an OR cell was checked with the same job and was found not
+equivalent.
+
+The following table gives the result of ``make equiv``.
+
+.. table:: Equivalence of the routed layouts (``make equiv``)
+
+   ============ ================= ========== ======== =========
+   Layout       Top               Parameters Result   Time
+   ============ ================= ========== ======== =========
+   ``journal``  ``hsm_journal``   none       proved   33 s
+   ============ ================= ========== ======== =========
+
 Mutants
 =======
 
