@@ -169,7 +169,7 @@ activity:
 # The netlist of the one-lane synthesis runs one top-level test from
 # unknown values, with the model's checks and the check in the netlist shell
 # that every control output is known once reset ends. The netlist is
-# synthesized first when it is missing.
+# synthesized first when it is missing or older than the RTL.
 GLS_DIR     := $(BUILD)/gls
 GLS_NETLIST := $(BUILD)/pnr/synth/$(TOP).v
 GLS_SYNTH   := pnr-synth
@@ -178,7 +178,9 @@ GLS_SEED    := 1
 
 .PHONY: gls
 gls:
-	test -s $(GLS_NETLIST) || $(MAKE) --no-print-directory $(GLS_SYNTH)
+	if [ ! -s $(GLS_NETLIST) ] || [ -n "$$(find rtl -newer $(GLS_NETLIST) -name '*.sv')" ]; then \
+	  $(MAKE) --no-print-directory $(GLS_SYNTH); \
+	fi
 	rm -rf $(GLS_DIR) && mkdir -p $(GLS_DIR)
 	sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $(GLS_NETLIST) > $(GLS_DIR)/netlist.v
 	status=0; start=$$(date +%s); \
