@@ -2,9 +2,7 @@
 # ============================================================================
 # equiv.sh : eqcheck of one routed layout against its RTL
 # ============================================================================
-# Usage: equiv.sh NAME TOP PARAMETERS FILE_LIST LAYOUT_DIR OUT_DIR
 # Settings come from the environment, set by EQUIV_CMD in tools/tools.mk.
-# Prints one line: name, result and seconds. Exits 0 only on a proof.
 
 set -uo pipefail
 
@@ -21,6 +19,7 @@ rm -rf "$work"
 mkdir -p "$work/in"
 work=$(cd "$work" && pwd -P)
 
+# One line of name, result and seconds, and exit 0 only on a proof
 finish() {
   local result=$1
   local line
