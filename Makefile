@@ -166,20 +166,22 @@ activity:
 # ----------------------------------------------------------------------------
 # Gate-level simulation
 # ----------------------------------------------------------------------------
-# The netlist of the one-lane synthesis runs one top-level test from
-# unknown values, with the model's checks and the check in the netlist shell
-# that every control output is known once reset ends. The netlist is
-# synthesized first when it is missing or older than the RTL.
-GLS_DIR     := $(BUILD)/gls
-GLS_NETLIST := $(BUILD)/pnr/synth/$(TOP).v
-GLS_SYNTH   := pnr-synth
-GLS_TEST    := smoke_types
-GLS_SEED    := 1
+# The one-lane build is synthesized whole, as for layout, and its netlist
+# runs one top-level test from unknown values, with the model's checks and
+# the check in the netlist shell that every control output is known once
+# reset ends. The netlist is kept and synthesized again only when the RTL
+# is newer.
+GLS_DIR       := $(BUILD)/gls
+GLS_SYNTH_DIR := $(BUILD)/gls_synth
+GLS_NETLIST   := $(GLS_SYNTH_DIR)/$(TOP).v
+GLS_TEST      := smoke_types
+GLS_SEED      := 1
 
 .PHONY: gls
 gls:
 	if [ ! -s $(GLS_NETLIST) ] || [ -n "$$(find rtl -newer $(GLS_NETLIST) -name '*.sv')" ]; then \
-	  $(MAKE) --no-print-directory $(GLS_SYNTH); \
+	  rm -rf $(GLS_SYNTH_DIR) && mkdir -p $(GLS_SYNTH_DIR); \
+	  $(call SYNTH_CMD,$(TOP),$(RTL_LIST),$(PARAMS_pnr),$(MACRO_MODULES),$(SDC),$(GLS_SYNTH_DIR)); \
 	fi
 	rm -rf $(GLS_DIR) && mkdir -p $(GLS_DIR)
 	sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $(GLS_NETLIST) > $(GLS_DIR)/netlist.v

@@ -527,8 +527,9 @@ Gate-Level Simulation
 =====================
 
 ``make gls`` runs one top-level test on the netlist of the one-lane build
-(64 instruments, 4,096 slots), which ``make pnr-synth`` writes. The
-netlist runs in the simulator on the ASAP7 standard-cell models with timing
+(64 instruments, 4,096 slots), synthesized whole with ``syn/hsm.sdc`` as
+for layout. The netlist is kept in ``build/gls_synth/`` and synthesized
+again only when a source of ``rtl/`` is newer. It runs in the simulator on the ASAP7 standard-cell models with timing
 off. No cell model has an initial value, so every flop and latch starts
 unknown and leaves that state only through the reset and the traffic. The
 shell ``dv/tb/hsm_tb_netlist_top.sv`` stands in for ``hsm_top`` and takes
@@ -573,7 +574,8 @@ The following table gives the result of ``make gls``.
    ======================================== ==================================
    Cycles simulated                         4,989
    Cycles with the control outputs checked  4,979
-   Run time, peak memory                    76 s, 1.9 GB
+   Simulation run time, peak memory         41 to 76 s, 1.9 GB
+   With synthesis, peak memory              20 minutes, 5.4 GB
    Model checks                             pass (69 reports, 52 updates,
                                             3 journal bursts)
    Control outputs known after reset        fail, ``jrn_wlast`` unknown in
