@@ -296,5 +296,66 @@ activity:
 	head -n 30 $(ACTIVITY_DIR)/always_by_module.txt; \
 	exit $$status
 
+# ----------------------------------------------------------------------------
+# Gate-level simulation
+# ----------------------------------------------------------------------------
+# The one-lane build is synthesized whole, as for layout, and its netlist
+# runs one top-level test from unknown values, with the model's checks and
+# the check in the netlist shell that every control output is known once
+# reset ends. The netlist is kept and synthesized again only when the RTL
+# is newer.
+GLS_DIR       := $(BUILD)/gls
+GLS_SYNTH_DIR := $(BUILD)/gls_synth
+GLS_NETLIST   := $(GLS_SYNTH_DIR)/$(TOP).v
+GLS_TEST      := smoke_types
+GLS_SEED      := 1
+
+.PHONY: gls
+gls:
+	if [ ! -s $(GLS_NETLIST) ] || [ -n "$$(find rtl -newer $(GLS_NETLIST) -name '*.sv')" ]; then \
+	  rm -rf $(GLS_SYNTH_DIR) && mkdir -p $(GLS_SYNTH_DIR); \
+	  $(call SYNTH_CMD,$(TOP),$(RTL_LIST),$(PARAMS_pnr),$(MACRO_MODULES),$(SDC),$(GLS_SYNTH_DIR)); \
+	fi
+	rm -rf $(GLS_DIR) && mkdir -p $(GLS_DIR)
+	sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $(GLS_NETLIST) > $(GLS_DIR)/netlist.v
+	status=0; start=$$(date +%s); \
+	$(call NETLIST_SIM_CMD,dv/tests/hsm_tb_netlist_gls.f,$(GLS_DIR)/netlist.v,hsm_tb_top,$(GLS_SEED),\
+	  +TEST=$(GLS_TEST) +CONTROL_KNOWN) > $(GLS_DIR)/sim.log 2>&1 || status=1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	grep -E '^$(GLS_TEST):|^netlist:|^(ERROR|FATAL)' $(GLS_DIR)/sim.log | head -n 20 || true; \
+	grep -qx 'TEST PASSED' $(GLS_DIR)/sim.log || status=1; \
+	grep -qE '^netlist: [0-9]+ cycles, control outputs checked in [1-9]' $(GLS_DIR)/sim.log || status=1; \
+	! grep -qE '$(SIM_FAIL_PATTERN)' $(GLS_DIR)/sim.log || status=1; \
+	echo "gls: $(GLS_TEST) $$([ $$status = 0 ] && echo passed || echo failed) in $$seconds s" \
+	  | tee $(GLS_DIR)/result.txt; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Equivalence of the routed layouts
+# ----------------------------------------------------------------------------
+# Each row of the layout table (name, top, parameters, reason) is checked
+# against the RTL it was built from, with the RAM macros compared at their
+# pins. A layout without a routed netlist fails. make equiv L=name checks one.
+PNR_TABLE     ?= syn/layouts.tsv
+PNR_LIST      ?= $(RTL_LIST)
+EQUIV_DIR     := $(BUILD)/equiv
+EQUIV_LAYOUTS := $(shell tail -n +2 $(PNR_TABLE) 2>/dev/null | grep -v '^\#' | cut -f1)
+
+.PHONY: equiv
+equiv:
+	@test -n "$(or $(L),$(EQUIV_LAYOUTS))" || { echo "no layouts in $(PNR_TABLE)"; exit 1; }
+	@mkdir -p $(EQUIV_DIR)
+	@status=0; \
+	for name in $(or $(L),$(EQUIV_LAYOUTS)); do \
+	  top=$$(awk -F'\t' -v name=$$name '$$1 == name { print $$2 }' $(PNR_TABLE)); \
+	  params=$$(awk -F'\t' -v name=$$name '$$1 == name { print $$3 }' $(PNR_TABLE)); \
+	  if [ -z "$$top" ]; then \
+	    echo "$$name is not in $(PNR_TABLE)"; status=1; continue; \
+	  fi; \
+	  $(call EQUIV_CMD,$$name,$$top,$$params,$(PNR_LIST),$(MACRO_MODULES),$(UNIT_SDC),$(BUILD)/pnr,$(EQUIV_DIR)) \
+	    || status=1; \
+	done; \
+	exit $$status
+
 clean:
 	rm -rf $(BUILD)
