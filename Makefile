@@ -40,30 +40,33 @@ PNR_WRAPPERS := $(basename $(notdir $(filter rtl/pnr/%,$(shell sed -e 's@//.*@@'
 # Model checks, where the models exist
 -include model/model.mk
 
-MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_ROWS  := $(shell tail -n +2 $(MUTANT_TABLE) 2>/dev/null | grep -c . || true)
-
-.PHONY: ci check-tools versions lint elab test test-long formal mutants synth pnr-synth pnr clean \
+.PHONY: ci check-tools versions lint elab test test-long coverage formal mutants synth pnr-synth pnr clean \
         $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
 # ----------------------------------------------------------------------------
 # Continuous integration
 # ----------------------------------------------------------------------------
-# Every step runs even after a failure, and the test summary closes the log.
-CI_STEPS := check-tools lint elab test formal $(if $(filter-out 0,$(MUTANT_ROWS)),mutants)
+# Every step runs even after a failure. The test summary and one line of
+# step results close the log.
+CI_STEPS := lint elab test coverage formal mutants
 
 ci:
-	@status=0; rm -f $(BUILD)/test/summary.txt; \
-	for step in $(CI_STEPS); do \
+	@passed=0; failed=0; rm -f $(BUILD)/test/summary.txt; \
+	for step in check-tools $(CI_STEPS); do \
 	  echo "=== make $$step"; \
-	  $(MAKE) -k --no-print-directory $$step || { echo "=== make $$step failed"; status=1; }; \
+	  if $(MAKE) -k --no-print-directory $$step; then \
+	    passed=$$((passed + 1)); echo "=== make $$step passed"; \
+	  else \
+	    failed=$$((failed + 1)); echo "=== make $$step failed"; \
+	  fi; \
 	done; \
 	echo "=== test summary"; \
-	cat $(BUILD)/test/summary.txt || status=1; \
-	exit $$status
+	cat $(BUILD)/test/summary.txt || failed=$$((failed + 1)); \
+	echo "ci: $$passed passed, $$failed failed"; \
+	[ $$failed = 0 ]
 
 check-tools:
-	@for command in verilator slang eqy yosys sby $(TOOL_COMMANDS); do \
+	@for command in verilator verilator_coverage slang eqy yosys sby $(TOOL_COMMANDS); do \
 	  command -v $$command > /dev/null || { echo "$$command is not on PATH"; exit 1; }; \
 	done
 
