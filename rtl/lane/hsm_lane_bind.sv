@@ -48,7 +48,7 @@ bind hsm_lane hsm_lane_chk u_lane_chk (
     }),
     .row_write_meets(ladder.row_read && ladder.bit_write && (u_ladder.bit_row == u_ladder.read_row)),
     .row_write_own_level(ladder.bit_level == ladder.row_level),
-    .best_lookup(u_matcher.looking || u_matcher.u_cancel.rec_load ||
+    .best_lookup(u_matcher.u_command.looking || u_matcher.u_cancel.rec_load ||
                  u_matcher.u_uncross.result_valid),
     .best_writes({
       u_matcher.own_ladder.best_write,
@@ -69,14 +69,16 @@ bind hsm_lane hsm_lane_chk u_lane_chk (
        (!u_matcher.u_cancel.slot_valid ||
         (u_matcher.u_cancel.rec.gen != u_matcher.u_cancel.target.gen))),
       u_matcher.u_cancel.check_not_owner ===
-       ((u_matcher.u_cancel.rec.session != u_matcher.cmd.session) &&
-        !(u_matcher.cmd.priv_firm && (u_matcher.cmd.firm == u_matcher.u_cancel.rec.firm))),
+       ((u_matcher.u_cancel.rec.session != u_matcher.u_command.cmd.session) &&
+        !(u_matcher.u_command.cmd.priv_firm &&
+          (u_matcher.u_command.cmd.firm == u_matcher.u_cancel.rec.firm))),
       u_matcher.u_cancel.check_mismatch ===
-       ((u_matcher.cmd.op == CMD_REPLACE) &&
-        (u_matcher.u_cancel.rec.instr != u_matcher.cmd.local_instr)),
+       ((u_matcher.u_command.cmd.op == CMD_REPLACE) &&
+        (u_matcher.u_cancel.rec.instr != u_matcher.u_command.cmd.local_instr)),
       u_matcher.u_cancel.check_keep ===
-       (!u_matcher.u_cancel.removes && (u_matcher.cmd.level == u_matcher.u_cancel.rec.level) &&
-        (u_matcher.cmd.quantity < u_matcher.u_cancel.rec.open)),
+       (!u_matcher.u_cancel.removes &&
+        (u_matcher.u_command.cmd.level == u_matcher.u_cancel.rec.level) &&
+        (u_matcher.u_command.cmd.quantity < u_matcher.u_cancel.rec.open)),
       u_matcher.u_cancel.check_alone === u_matcher.u_cancel.rec_alone
     }),
     .level_writes({

@@ -19,5 +19,6 @@ rtl/lane/hsm_uncross_gather.sv
 rtl/lane/hsm_uncross_engine.sv
 rtl/lane/hsm_uncross.sv
 rtl/lane/hsm_lane_book_mux.sv
+rtl/lane/hsm_matcher_command.sv
 rtl/lane/hsm_matcher.sv
 rtl/lane/hsm_lane.sv

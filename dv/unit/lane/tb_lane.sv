@@ -288,7 +288,7 @@ module tb_lane_core #(
     if (cycle - last_progress > WATCHDOG) begin
       $error("watchdog: no progress for %0d cycles, %0d commands and %0d events outstanding",
              WATCHDOG, pending.size(), expected.size());
-      $display("engine states %0d %0d %0d, event valid %0d", u_dut.u_matcher.state,
+      $display("engine states %0d %0d %0d, event valid %0d", u_dut.u_matcher.u_command.state,
                u_dut.u_matcher.u_sweep.state, u_dut.u_matcher.u_cancel.state, evt_if.valid);
       $fatal(1, "TEST FAILED");
     end
@@ -316,7 +316,7 @@ module tb_lane_core #(
   endtask
 
   task automatic drain();
-    while (pending.size() != 0 || expected.size() != 0 || (u_dut.u_matcher.state != 0) || u_dut.u_matcher.post_valid)
+    while (pending.size() != 0 || expected.size() != 0 || (u_dut.u_matcher.u_command.state != 0) || u_dut.u_matcher.post_valid)
       @(posedge clk);
     repeat (8) @(posedge clk);
   endtask

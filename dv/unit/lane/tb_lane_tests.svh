@@ -322,7 +322,7 @@ endtask
 longint mass_busy;
 
 always @(posedge clk) begin
-  if ((u_dut.u_matcher.state != 0) && (u_dut.u_matcher.cmd.op == CMD_MASS_CANCEL)) mass_busy++;
+  if ((u_dut.u_matcher.u_command.state != 0) && (u_dut.u_matcher.u_command.cmd.op == CMD_MASS_CANCEL)) mass_busy++;
 end
 
 // Store filled from the never-used counter, cancels, a mass cancel that
@@ -880,7 +880,7 @@ longint fill_prices[$];
 bit measuring;
 
 always @(posedge clk) begin
-  if (measuring && (u_dut.u_matcher.state != 0)) busy_cycles++;
+  if (measuring && (u_dut.u_matcher.u_command.state != 0)) busy_cycles++;
 end
 
 always @(posedge clk) begin
