@@ -18,29 +18,31 @@ lists its units.
 
 .. table:: Units of hsm_lane
 
-   ====================== ===================================================
-   Unit                   Job
-   ====================== ===================================================
-   ``hsm_matcher``        Command sequencing, adds and rests, event hold,
-                          trailing stage
-   ``hsm_sweep``          Price-time sweep of the opposite side, FOK
-                          pre-check
-   ``hsm_sweep_fok``      Level totals and record sums of the FOK pre-check
-   ``hsm_cancel``         Cancel, replace and mass cancel
-   ``hsm_uncross``        Uncross: price search hand-off, level and record
-                          read requests, registers
-   ``hsm_uncross_engine`` Uncross steps: occupancy rows, auction event and
-                          allocation, book requests
-   ``hsm_uncross_gather`` Level totals of the uncross, one quad a cycle
-   ``hsm_auction``        Uncross price search (see the auction unit
-                          specification)
-   ``hsm_lane_book_mux``  Sharing of the book ports between the three engines
-   ``hsm_order_store``    Record banks, slot valid flags, free-slot queue
-   ``hsm_price_ladder``   Level banks, occupancy bitmaps, best prices,
-                          instrument table copy
-   ``hsm_lane_bank``      One RAM bank with its write queue and read merge
-   ``hsm_free_queue``     FIFO of freed slots
-   ====================== ===================================================
+   ======================= ===================================================
+   Unit                    Job
+   ======================= ===================================================
+   ``hsm_matcher``         Event hold, trailing stage, engine and book mux
+                           instances
+   ``hsm_matcher_command`` Command sequencing, adds and rests, aggressor
+                           registers
+   ``hsm_sweep``           Price-time sweep of the opposite side, FOK
+                           pre-check
+   ``hsm_sweep_fok``       Level totals and record sums of the FOK pre-check
+   ``hsm_cancel``          Cancel, replace and mass cancel
+   ``hsm_uncross``         Uncross: price search hand-off, level and record
+                           read requests, registers
+   ``hsm_uncross_engine``  Uncross steps: occupancy rows, auction event and
+                           allocation, book requests
+   ``hsm_uncross_gather``  Level totals of the uncross, one quad a cycle
+   ``hsm_auction``         Uncross price search (see the auction unit
+                           specification)
+   ``hsm_lane_book_mux``   Sharing of the book ports between the three engines
+   ``hsm_order_store``     Record banks, slot valid flags, free-slot queue
+   ``hsm_price_ladder``    Level banks, occupancy bitmaps, best prices,
+                           instrument table copy
+   ``hsm_lane_bank``       One RAM bank with its write queue and read merge
+   ``hsm_free_queue``      FIFO of freed slots
+   ======================= ===================================================
 
 The engines talk through the lane interfaces ``hsm_store_if``,
 ``hsm_ladder_if``, ``hsm_sweep_if``, ``hsm_cancel_if`` and
