@@ -39,15 +39,20 @@ module hsm_csr_tables
   localparam int SESS_TABLE_W = SESSION_ENTRY_W + $bits(session_flags_t);
   localparam int INSTR_TABLE_W = INSTR_ENTRY_W + 1;
 
-  logic                     sess_req_q;
-  logic                     sess_write_q;
-  logic [    NUM_PORTS-1:0] sess_req_port;
-  logic [    NUM_PORTS-1:0] sess_ack;
-  logic [ SESS_TABLE_W-1:0] sess_rdata    [NUM_PORTS];
-  logic [ SESS_TABLE_W-1:0] sess_wdata;
-  logic                     instr_req_q;
-  logic                     instr_write_q;
-  logic [INSTR_TABLE_W-1:0] instr_rdata;
+  logic                       sess_req_q;
+  logic                       sess_write_q;
+  logic [LOCAL_SESSION_W-1:0] sess_addr_q;
+  logic [   SESS_TABLE_W-1:0] sess_wdata_q;
+  logic [      NUM_PORTS-1:0] sess_req_port;
+  logic [      NUM_PORTS-1:0] sess_ack;
+  logic [   SESS_TABLE_W-1:0] sess_rdata    [NUM_PORTS];
+  logic [   SESS_TABLE_W-1:0] sess_wdata;
+  logic                       instr_req_q;
+  logic                       instr_write_q;
+  logic [        INSTR_W-1:0] instr_addr_q;
+  logic [  INSTR_TABLE_W-1:0] instr_wdata;
+  logic [  INSTR_TABLE_W-1:0] instr_wdata_q;
+  logic [  INSTR_TABLE_W-1:0] instr_rdata;
 
   // Byte strobes merged over the current contents
   function automatic logic [APB_DATA_W-1:0] merged(logic [APB_DATA_W-1:0] current);
@@ -103,9 +108,22 @@ module hsm_csr_tables
     end
   end
 
+  // Request fields load only as a request starts, so the bus to the ports
+  // holds between requests while software rewrites the window registers.
+  // They are reset because the ports decode the address every cycle.
   always_ff @(posedge clk) begin
     if (sess_start) begin
       sess_write_q <= command_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sess_addr_q  <= '0;
+      sess_wdata_q <= '0;
+    end else if (sess_start) begin
+      sess_addr_q  <= sess_index_q[LOCAL_SESSION_W-1:0];
+      sess_wdata_q <= sess_wdata;
     end
   end
 
@@ -124,8 +142,8 @@ module hsm_csr_tables
         (sess_index_q[SESSION_W-1:LOCAL_SESSION_W] == PORT_W'(p));
     assign session_tables[p].req = sess_req_port[p];
     assign session_tables[p].write = sess_write_q;
-    assign session_tables[p].addr = sess_index_q[LOCAL_SESSION_W-1:0];
-    assign session_tables[p].wdata = sess_wdata;
+    assign session_tables[p].addr = sess_addr_q;
+    assign session_tables[p].wdata = sess_wdata_q;
     assign sess_ack[p] = session_tables[p].ack && session_tables[p].req;
     assign sess_rdata[p] = session_tables[p].rdata;
   end
@@ -171,18 +189,7 @@ module hsm_csr_tables
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (instr_start) begin
-      instr_write_q <= command_write;
-    end
-  end
-
-  assign instr_ack = instr_table.ack;
-  assign instr_rdata = instr_table.rdata;
-  assign instr_table.req = instr_req_q;
-  assign instr_table.write = instr_write_q;
-  assign instr_table.addr = instr_index_q;
-  assign instr_table.wdata = {
+  assign instr_wdata = {
     instr_info_q[12],
     instr_info_q[11:10],
     instr_ref_q,
@@ -190,5 +197,29 @@ module hsm_csr_tables
     instr_info_q[9:2],
     instr_info_q[1:0]
   };
+
+  // Request fields, loaded as the session ones
+  always_ff @(posedge clk) begin
+    if (instr_start) begin
+      instr_write_q <= command_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      instr_addr_q  <= '0;
+      instr_wdata_q <= '0;
+    end else if (instr_start) begin
+      instr_addr_q  <= instr_index_q;
+      instr_wdata_q <= instr_wdata;
+    end
+  end
+
+  assign instr_ack = instr_table.ack;
+  assign instr_rdata = instr_table.rdata;
+  assign instr_table.req = instr_req_q;
+  assign instr_table.write = instr_write_q;
+  assign instr_table.addr = instr_addr_q;
+  assign instr_table.wdata = instr_wdata_q;
 
 endmodule
