@@ -122,7 +122,7 @@ module hsm_router
   logic                                    table_lane_on;
   logic                                    order_lane_on;
   logic         [                1:0]      plan_direct_count;
-  event_t                                  plan_event         [2];
+  event_t                                  plan_event         [        2];
   logic         [      MAX_LANES-1:0]      plan_lanes;
   lane_cmd_t                               plan_cmd;
   logic                                    plan_special;
@@ -179,9 +179,9 @@ module hsm_router
   logic         [      NUM_LANES-1:0]      lane_ready;
   logic         [      NUM_LANES-1:0]      lane_room;
   logic         [      NUM_LANES-1:0]      cfg_write_q;
-  logic         [  LOCAL_INSTR_W-1:0]      cfg_local_q;
-  logic         [        INSTR_W-1:0]      cfg_instrument_q;
-  logic         [        PRICE_W-1:0]      cfg_base_q;
+  logic         [  LOCAL_INSTR_W-1:0]      cfg_local_q        [NUM_LANES];
+  logic         [        INSTR_W-1:0]      cfg_instrument_q   [NUM_LANES];
+  logic         [        PRICE_W-1:0]      cfg_base_q         [NUM_LANES];
 
   // ==========================================================================
   // Input FIFO
@@ -369,11 +369,14 @@ module hsm_router
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (table_write) begin
-      cfg_local_q      <= wdata_entry.local_index;
-      cfg_instrument_q <= table_addr;
-      cfg_base_q       <= wdata_entry.base;
+  // A copy per lane, so the fields of a lane hold while others are written
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_cfg
+    always_ff @(posedge clk) begin
+      if (table_write && (wdata_entry.lane == LANE_W'(l))) begin
+        cfg_local_q[l]      <= wdata_entry.local_index;
+        cfg_instrument_q[l] <= table_addr;
+        cfg_base_q[l]       <= wdata_entry.base;
+      end
     end
   end
 
@@ -748,9 +751,9 @@ module hsm_router
     assign lanes[l].valid          = lane_valid_q[l];
     assign lanes[l].cmd            = lane_cmd_q[l];
     assign lanes[l].cfg_write      = cfg_write_q[l];
-    assign lanes[l].cfg_local      = cfg_local_q;
-    assign lanes[l].cfg_instrument = cfg_instrument_q;
-    assign lanes[l].cfg_base       = cfg_base_q;
+    assign lanes[l].cfg_local      = cfg_local_q[l];
+    assign lanes[l].cfg_instrument = cfg_instrument_q[l];
+    assign lanes[l].cfg_base       = cfg_base_q[l];
 
   end
 
