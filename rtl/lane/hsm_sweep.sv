@@ -164,10 +164,16 @@ module hsm_sweep
       .same_firm   (fok_same_firm)
   );
 
+  // Result, shown live in S_DONE and held after it, because the working
+  // registers reload while the sweep waits for a start
+  logic [QTY_W-1:0] result_remaining;
+  logic             result_stopped;
+  logic             result_refused;
+
   assign sweep.done = state == S_DONE;
-  assign sweep.remaining = remaining;
-  assign sweep.stopped = stop;
-  assign sweep.refused = refused;
+  assign sweep.remaining = sweep.done ? remaining : result_remaining;
+  assign sweep.stopped = sweep.done ? stop : result_stopped;
+  assign sweep.refused = sweep.done ? refused : result_refused;
 
 
   // ==========================================================================
@@ -671,6 +677,14 @@ module hsm_sweep
     end else if (start_load || (state == S_FILL) || refresh_due) begin
       refresh_add <= refresh_add_n;
       refresh_due <= refresh_add_n != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == S_DONE) begin
+      result_remaining <= remaining;
+      result_stopped   <= stop;
+      result_refused   <= refused;
     end
   end
 
