@@ -274,10 +274,6 @@ the list and is tracked as a known issue.
    top_apb_timing               Register access timing, every      wait states per register group,   pass
                                 register group and both table      session hold-off under line rate
                                 windows, session hold-off bound
-   top_hold_open_random         Invalid buses hold their value,    open bus hold cases               fail, known
-                                open cases, four lanes                                               issue
-   top_hold_open_auction        As above with phase changes        open bus hold cases of the        fail, known
-                                                                   uncross                           issue
    ============================ ================================== ================================= =================
 
 The port disable and re-enable rule is tested only at unit level
@@ -403,6 +399,11 @@ The following table gives the buses checked in every top-level test.
    Router direct events           ``valid``                  ``evt``
    Instrument table read,         ``ack`` of a read          ``rdata``, of a session read its
    session table read                                        flags and token state
+   Instrument table request       ``req``                    write, addr, wdata
+   Session table request, at the  ``req`` of any port        write, addr, wdata
+   register that drives all ports
+   Lane table copy fields         ``cfg_write`` of the lane  ``cfg_local``, ``cfg_instrument``,
+                                                             ``cfg_base``
    Settings with a load strobe    ``seq_base_load``,         ``seq_base``, ``jrn_consumer``,
                                   ``jrn_consumer_load``,     ``kill_session``
                                   any ``kill_req``
@@ -414,6 +415,7 @@ The following table gives the buses checked in every top-level test.
    Lane FIFO to matcher           ``in_valid``               ``in_cmd``
    Matcher to ladder forward      ``forward_best``           instr, side, value
    Trailing stage                 ``post_valid``             ``post``
+   Sweep result                   ``done``                   remaining, stopped, refused
    Uncross to price search        ``quad_valid`` or          side, index, totals
                                   ``side_end``
    Price search reference,        ``start``,                 ``ref_level``, price, volume,
@@ -423,39 +425,22 @@ The following table gives the buses checked in every top-level test.
    engine ports
    ============================== ========================== ================================
 
-Four fixes made these buses hold, each by a register that loads only on a
+Seven fixes made these buses hold, each by a register that loads only on a
 transfer. An ``hsm_fifo_flop`` that empties leaves its read pointer on the
 entry just taken and steps past it with the next push, which holds the
 report, market-data, lane event and lane command buses. The best-price
 fields of the matcher's trailing stage load only with a best write, which
 holds the forward bus to the ladder. The sequencer keeps the port of the
 last late release for ``late_port``. The order store shows the entry last
-taken on ``alloc_entry`` while no slot is free.
-
-The buses of the following table still change while their valid is low.
-Their drivers are not yet fixed, so their binds sit in
-``rtl/top/hsm_hold_open_bind.sv``, which only ``top_hold_open_random`` and
-``top_hold_open_auction`` read (``dv/tests/hsm_tb_hold_open.f``). Both
-tests fail and are listed in ``dv/known_issues.txt``.
-
-.. table:: Open bus hold cases
-
-   ============================== ========================================== ======================
-   Bus                            Driver                                     Test
-   ============================== ========================================== ======================
-   Session table request          ``hsm_csr``, ``session_tables[p]`` write,  top_hold_open_random
-                                  addr, wdata
-   Instrument table request       ``hsm_csr``, ``instr_table`` write, addr,  top_hold_open_random
-                                  wdata
-   Lane table copy fields         ``hsm_router``, ``lanes[l]`` cfg_local,    top_hold_open_random
-                                  cfg_instrument, cfg_base
-   Sweep result and events        ``hsm_sweep``, ``sweep`` remaining,        top_hold_open_random
-                                  stopped, refused, evt
-   Sweep book requests            ``hsm_sweep``, ``store`` and ``ladder``    top_hold_open_random
-                                  request fields
-   Uncross events and book        ``hsm_uncross``, ``port.evt``, ``store``   top_hold_open_auction
-   requests                       and ``ladder`` request fields
-   ============================== ========================================== ======================
+taken on ``alloc_entry`` while no slot is free. The register block copies
+the window registers into the session and instrument table requests as a
+request starts (139 and 87 flops), so software can rewrite the window
+between requests. The router keeps a copy of the table copy fields for
+each lane (50 flops a lane), loaded only by a write to that lane. The sweep
+shows its result live in ``S_DONE`` and a copy taken there afterwards (18
+flops a lane), because its working registers reload while it waits for a
+start. None of these adds a cycle or changes what a valid transfer
+carries.
 
 The buses of the following table carry no checker, because a hold register
 would cost more than the toggles it saves. The reasons are also written
@@ -471,16 +456,25 @@ beside the binds.
                           and cancel ports named in the bind file        request decisions back on the address paths. The
                                                                          RAMs and flop arrays load only under their
                                                                          enables.
+   Sweep and uncross      Store read, write, valid_clear and free, and   426 flops an engine (852 a lane) and the same
+   book requests          ladder read, write, quad, row, bit and best    mux. The fields follow the engine's working
+                          requests of both engines                       registers and the command's instrument.
    Lane book results      Record, quad record, level and quad level      About 1,100 flops a lane. Each engine takes a
                           results of the lane's store and ladder ports   result only after its own read.
    Engine outputs         ``cancel.evt``, ``cancel.trail``,              About 1,150 flops a lane. Each consumer loads
                           ``cancel.move_*``, the matcher's ``out_evt``   only with the valid.
+   Sweep and uncross      ``sweep.evt``, ``uncross.evt``                 488 flops a lane. The matcher's event mux takes
+   events                                                                each only with its ``emit``.
    Session read entry     Low 64 bits of the session table ``rdata`` of  1,024 flops, a second register in each port, to
                           each ingress port, which change one cycle      save one change of 64 wires per register read of
                           before the ack                                 a session. Traffic reuses the session RAM right
                                                                          after the read, so the entry is captured early.
    Command views          ``cancel.cmd``, ``uncross.cmd`` and the sweep  The matcher's command and aggressor registers,
                           aggressor fields                               which change once per command.
+   Session request        Session table request fields as seen at each   One register drives all 16 ports and is checked.
+   fan-out                ingress port                                   A register per port costs 2,240 flops to save
+                                                                         one change of 140 wires on 15 ports per session
+                                                                         register access.
    ====================== ============================================== ===============================================
 
 A report or market-data channel closed by ACTIVITY shows its waiting beat

@@ -147,6 +147,28 @@ bind hsm_top hsm_hold_chk #(
     .data (instr_table.rdata)
 );
 
+bind hsm_top hsm_hold_chk #(
+    .WIDTH(1 + hsm_pkg::INSTR_W + hsm_pkg::INSTR_ENTRY_W + 1)
+) u_hold_instr_request (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(instr_table.req),
+    .data ({instr_table.write, instr_table.addr, instr_table.wdata})
+);
+
+// Session table window, registers to the ingress ports. One register drives
+// the fields of all 16 ports, so it is checked once, against the request of
+// any port.
+
+bind hsm_csr_tables hsm_hold_chk #(
+    .WIDTH(1 + hsm_pkg::LOCAL_SESSION_W + SESS_TABLE_W)
+) u_hold_session_request (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(sess_req_q),
+    .data ({sess_write_q, sess_addr_q, sess_wdata_q})
+);
+
 // Register settings with a load strobe
 
 bind hsm_top hsm_hold_chk #(
@@ -231,6 +253,15 @@ bind hsm_lane hsm_hold_chk #(
     .rst_n(rst_n),
     .valid(cmd.valid),
     .data (cmd.cmd)
+);
+
+bind hsm_lane hsm_hold_chk #(
+    .WIDTH(hsm_pkg::LOCAL_INSTR_W + hsm_pkg::INSTR_W + hsm_pkg::PRICE_W)
+) u_hold_cfg (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(cmd.cfg_write),
+    .data ({cmd.cfg_local, cmd.cfg_instrument, cmd.cfg_base})
 );
 
 bind hsm_lane hsm_hold_chk #(
@@ -488,6 +519,15 @@ bind hsm_auction hsm_hold_chk #(
 // Sweep and uncross engines
 // ============================================================================
 
+bind hsm_matcher hsm_hold_chk #(
+    .WIDTH(hsm_pkg::QTY_W + 2)
+) u_hold_sweep_result (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(sweep.done),
+    .data ({sweep.remaining, sweep.stopped, sweep.refused})
+);
+
 // Sweep book requests
 
 bind hsm_matcher hsm_hold_chk #(
@@ -601,6 +641,12 @@ bind hsm_matcher hsm_hold_chk #(
 // paths that the book mux keeps free of them. Every RAM and flop array
 // behind these buses loads only under its own enable, so the toggles end at
 // its input pins.
+// The sweep and uncross store read, write, valid_clear and free requests
+// and their ladder read, write, quad, row, bit and best requests are of the
+// same kind. Their fields follow the working registers of the engine (slot,
+// level, record, side select) and the instrument of the command register.
+// A hold costs 426 flops an engine, 852 a lane, each with the same mux on
+// a late request decision.
 
 // Lane book results
 // read_record, quad_records, read_entry and quad_entries of hsm_lane,
@@ -615,6 +661,16 @@ bind hsm_matcher hsm_hold_chk #(
 // from engine state and default values, and its consumer (event hold
 // register, trailing stage register, aggressor registers, FIFO storage)
 // loads only with the valid. A hold copy costs about 1,150 flops a lane.
+// sweep.evt and uncross.evt (244 bits each) are of the same kind. The
+// matcher event mux takes them only with emit, and a hold copy costs 488
+// flops a lane.
+
+// Session request fan-out
+// The request fields of the 16 ingress ports are wires of one register in
+// hsm_csr_tables, checked above against the request of any port. The fields
+// at one port change when another port is requested. A register per port
+// costs 2,240 flops to save one change of 140 wires on 15 ports per
+// register access of a session.
 
 // Session table read entry
 // The low CONFIG_W bits of session_table.rdata in hsm_ingress, the entry
