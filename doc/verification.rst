@@ -400,8 +400,8 @@ The following table gives the buses checked in every top-level test.
    Instrument table read,         ``ack`` of a read          ``rdata``, of a session read its
    session table read                                        flags and token state
    Instrument table request       ``req``                    write, addr, wdata
-   Session table request, at the  ``req`` of any port        write, addr, wdata
-   register that drives all ports
+   Session table request          ``req`` of any port        write, addr, wdata of port 0,
+                                                             which every port shares
    Lane table copy fields         ``cfg_write`` of the lane  ``cfg_local``, ``cfg_instrument``,
                                                              ``cfg_base``
    Settings with a load strobe    ``seq_base_load``,         ``seq_base``, ``jrn_consumer``,

@@ -157,8 +157,8 @@ bind hsm_top hsm_hold_chk #(
 );
 
 // Session table window, registers to the ingress ports. One register drives
-// the fields of all 16 ports, so it is checked once, against the request of
-// any port.
+// the fields of all 16 ports through the same assign, so the fields of port
+// 0 are checked against the request of any port.
 
 bind hsm_csr_tables hsm_hold_chk #(
     .WIDTH(1 + hsm_pkg::LOCAL_SESSION_W + SESS_TABLE_W)
@@ -166,7 +166,7 @@ bind hsm_csr_tables hsm_hold_chk #(
     .clk  (clk),
     .rst_n(rst_n),
     .valid(sess_req_q),
-    .data ({sess_write_q, sess_addr_q, sess_wdata_q})
+    .data ({session_tables[0].write, session_tables[0].addr, session_tables[0].wdata})
 );
 
 // Register settings with a load strobe
