@@ -110,7 +110,8 @@ module hsm_csr_tables
 
   // Request fields load only as a request starts, so the bus to the ports
   // holds between requests while software rewrites the window registers.
-  // They are reset because the ports decode the address every cycle.
+  // They are reset because the router follows the flags of the instrument
+  // window address every cycle, and the session fields match it.
   always_ff @(posedge clk) begin
     if (sess_start) begin
       sess_write_q <= command_write;
