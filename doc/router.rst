@@ -285,7 +285,8 @@ out of the 1,024-way selection. The address is held while the request is
 up, so at ``ack`` they show the entry as it stood in the grant cycle. A write sets the configured flag and the phase and writes the RAM
 word. It also pulses ``cfg_write`` on the lane named by the entry, when that
 lane is below NUM_LANES, with the local index, the instrument and the base,
-one cycle after the RAM write. The register block allows writes only while
+one cycle after the RAM write. Each lane has its own register for these
+fields, which changes only with a write to that lane. The register block allows writes only while
 the engine is stopped, so a write never meets a message in flight.
 
 ``router_idle`` is high when the input FIFO, every stage and every output
