@@ -143,8 +143,10 @@ registers. The instrument table works the same way with INSTR_INDEX,
 INSTR_BASE, INSTR_REF and INSTR_INFO. A command sets the request of the
 table in the cycle after the setup phase and holds it until the table
 acknowledges, and PREADY follows the acknowledge by one cycle. A table
-command therefore takes at least one wait state. Commands 0 and 3 complete
-at once and do nothing.
+command therefore takes at least one wait state. The index and data
+registers are copied into the request as it is set, so the request fields
+keep their values between commands. Commands 0 and 3 complete at once and
+do nothing.
 
 An instrument write is refused unless the engine is stopped. A session
 write is allowed during traffic and takes effect at no defined sequence
