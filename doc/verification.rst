@@ -271,8 +271,8 @@ the list and is tracked as a known issue.
    top_activity_heartbeats      Target 3, heartbeats only, RAM     printed figures                   pass
                                 part (``make activity`` runs it
                                 on the netlist for the flops)
-   top_apb_timing               Register access timing, every      wait states per register group,   pass
-                                register group and both table      session hold-off under line rate
+   top_apb_timing               Register access timing, every      wait states per register group,   fail, known
+                                register group and both table      session hold-off under line rate  issue
                                 windows, session hold-off bound
    ============================ ================================== ================================= =================
 
@@ -476,6 +476,11 @@ beside the binds.
                                                                          one change of 140 wires on 15 ports per session
                                                                          register access.
    ====================== ============================================== ===============================================
+
+``top_apb_timing`` fails two of these checks. Once traffic runs, the
+instrument table read data (the RAM word and the flag and phase that the
+router follows) change while ``ack`` is low, and ``apb_prdata`` changes
+once while no read completes. Neither driver is fixed yet.
 
 A report or market-data channel closed by ACTIVITY shows its waiting beat
 at the port with the valid low. A hold register at each port (513 flops
