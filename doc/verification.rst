@@ -271,8 +271,8 @@ the list and is tracked as a known issue.
    top_activity_heartbeats      Target 3, heartbeats only, RAM     printed figures                   pass
                                 part (``make activity`` runs it
                                 on the netlist for the flops)
-   top_apb_timing               Register access timing, every      wait states per register group,   fail, known
-                                register group and both table      session hold-off under line rate  issue
+   top_apb_timing               Register access timing, every      wait states per register group,   pass
+                                register group and both table      session hold-off under line rate
                                 windows, session hold-off bound
    ============================ ================================== ================================= =================
 
@@ -477,10 +477,11 @@ beside the binds.
                                                                          register access.
    ====================== ============================================== ===============================================
 
-``top_apb_timing`` fails two of these checks. Once traffic runs, the
-instrument table read data (the RAM word and the flag and phase that the
-router follows) change while ``ack`` is low, and ``apb_prdata`` changes
-once while no read completes. Neither driver is fixed yet.
+The instrument table read data is shown live in its acknowledge cycle and
+held from a copy after it, because the router's table RAM also serves
+message lookups. ``apb_prdata`` loads only in the staged cycle of a read,
+so a write at 0x200 or above leaves it as it was. ``top_apb_timing``
+reaches both under traffic.
 
 A report or market-data channel closed by ACTIVITY shows its waiting beat
 at the port with the valid low. A hold register at each port (513 flops

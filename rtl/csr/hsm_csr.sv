@@ -238,8 +238,10 @@ module hsm_csr
     end
   end
 
+  // Writes at 0x200 and above pass the same stage, and leave the read data
+  // as it was
   always_ff @(posedge clk) begin
-    if (stage_q) begin
+    if (stage_q && !apb.pwrite) begin
       prdata_q <= read_value;
     end
   end

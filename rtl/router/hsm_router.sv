@@ -348,8 +348,15 @@ module hsm_router
     end
   end
 
-  assign instr_table.ack = table_ack_q;
-  assign instr_table.rdata = {
+  // Read data of the window
+  // The RAM output also serves message lookups, so the read data is shown
+  // live in its acknowledge cycle and held from a copy after it.
+  logic                     table_read_ack;
+  logic [INSTR_ENTRY_W:0]   table_rdata_live;
+  logic [INSTR_ENTRY_W:0]   table_rdata_q;
+
+  assign table_read_ack   = table_ack_q && !instr_table.write;
+  assign table_rdata_live = {
     table_configured_q,
     table_phase_q,
     ram_rdata.ref_price,
@@ -357,6 +364,15 @@ module hsm_router
     ram_rdata.local_index,
     ram_rdata.lane
   };
+
+  always_ff @(posedge clk) begin
+    if (table_read_ack) begin
+      table_rdata_q <= table_rdata_live;
+    end
+  end
+
+  assign instr_table.ack   = table_ack_q;
+  assign instr_table.rdata = table_read_ack ? table_rdata_live : table_rdata_q;
 
   // Lane copy of the table
   always_ff @(posedge clk) begin
