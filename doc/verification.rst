@@ -1343,18 +1343,17 @@ The following table gives the result of ``make gls``.
    ======================================== ==================================
    Cycles simulated                         4,989
    Cycles with the control outputs checked  4,979
-   Simulation run time, peak memory         41 to 76 s, 1.9 GB
-   With synthesis, peak memory              20 minutes, 5.4 GB
+   Simulation run time, peak memory         44 s, 1.9 GB
+   With synthesis, peak memory              15 minutes, 5.4 GB
    Model checks                             pass (69 reports, 52 updates,
                                             3 journal bursts)
-   Control outputs known after reset        fail, ``jrn_wlast`` unknown in
-                                            3,183 cycles
+   Control outputs known after reset        pass, every control output known
+                                            in every checked cycle
    ======================================== ==================================
 
-``jrn_wlast`` comes from a journal flop without reset, so it stays unknown
-from the end of reset until the first write beat loads it. Every other
-control output is known in every checked cycle. The target fails and is
-listed in ``dv/known_issues.txt``.
+The first run found ``jrn_wlast`` unknown from the end of reset until the
+first write beat, because its journal flop had no reset. That flop is now
+reset.
 
 Equivalence
 ===========
