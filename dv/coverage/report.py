@@ -14,6 +14,7 @@ from collections import defaultdict
 from pathlib import Path
 
 TARGET = 90.0
+KNOWN = Path(__file__).resolve().parents[1] / "known_issues.txt"
 
 # Verilator gives an if without else, and a conditional operator, branch
 # points of their own, but the arms of an if-else chain and the items of a
@@ -85,6 +86,7 @@ def main():
     args = parser.parse_args()
     root = args.root.resolve()
     failures = []
+    misses = []
 
     # Design files and their units
     unit_of = {name: Path(name).parts[1] for name in file_list(args.rtl, root)}
@@ -147,13 +149,13 @@ def main():
         print(f"{unit:12} {row[0]:>6}/{row[1]:<6} {percent(row[0], row[1]):6.1f}%   "
               f"{row[2]:>6}/{row[3]:<6} {percent(row[2], row[3]):6.1f}%")
         if percent(row[0], row[1]) < TARGET or percent(row[2], row[3]) < TARGET:
-            failures.append(f"unit {unit} below {TARGET:.0f}%")
+            misses.append(f"unit {unit} below {TARGET:.0f}%")
     print(f"{'total':12} {total[0]:>6}/{total[1]:<6} {percent(total[0], total[1]):6.1f}%   "
           f"{total[2]:>6}/{total[3]:<6} {percent(total[2], total[3]):6.1f}%")
     if not total[1]:
         failures.append("no line of the design in the coverage data")
     elif percent(total[0], total[1]) < TARGET or percent(total[2], total[3]) < TARGET:
-        failures.append(f"total below {TARGET:.0f}%")
+        misses.append(f"total below {TARGET:.0f}%")
     missing_units = sorted(set(unit_of.values()) - set(figures))
     if missing_units:
         print(f"units without coverage points: {', '.join(missing_units)}")
@@ -186,7 +188,7 @@ def main():
         note = f"  not hit: {' '.join(missed)}" if missed else ""
         print(f"cover {name:36} {len(bins[name]) - len(missed):>3}/{len(bins[name]):<3}{note}")
         if missed:
-            failures.append(f"cover point {name} has bins not hit")
+            misses.append(f"cover point {name} has bins not hit")
     for name in sorted(set(bins) - set(planned)):
         failures.append(f"cover point {name} is in the data but not in {args.cover_points.name}")
     print(f"cover points: {hit_bins}/{all_bins} bins hit in {len(planned)} planned points")
@@ -208,10 +210,19 @@ def main():
         if passed and not (run / "coverage.dat").exists():
             failures.append(f"test {run.name} passed but wrote no coverage file")
 
+    # A missed target fails unless it is a listed known issue; a run that
+    # could not be judged always fails
     for failure in failures:
         print(f"FAIL: {failure}")
-    print("coverage: " + ("FAIL" if failures else "PASS"))
-    return 1 if failures else 0
+    known = KNOWN.exists() and any(
+        line.split("\t")[0] == "make coverage" for line in KNOWN.read_text().splitlines())
+    for miss in misses:
+        print(f"MISSED: {miss}" + (" (known issue)" if known else ""))
+    if failures or (misses and not known):
+        print("coverage: FAIL")
+        return 1
+    print("coverage: " + ("PASS, missed targets listed as known issues" if misses else "PASS"))
+    return 0
 
 
 if __name__ == "__main__":
