@@ -15,6 +15,12 @@
 `define SEQ_TREE_FACT assume
 `endif
 
+`ifdef SEQ_PROVE_TIME
+`define SEQ_TIME_FACT assert
+`elsif SEQ_ASSUME_LEMMAS
+`define SEQ_TIME_FACT assume
+`endif
+
 `ifdef SEQ_ASSUME_RULE
 `define SEQ_RULE_FACT assume
 `else
@@ -243,8 +249,6 @@ module seq_formal
     popped_ts = popped_key[KEY_W-1:PORT_W];
   end
 
-`ifdef SEQ_INGRESS
-
   // ==========================================================================
   // Lemmas for the induction
   // ==========================================================================
@@ -253,10 +257,73 @@ module seq_formal
   localparam int STAGES = $clog2(PORTS);
   localparam int HALF = TS_W / 2;
 
-  logic [      2:0] active_cycles;
-  logic [   HALF:0] low_sum;
-  logic [ TS_W-1:0] low_source;
-  logic [KEY_W-1:0] last_key      [PORTS];
+  logic [KEY_W-1:0] last_key[PORTS];
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_last
+    assign last_key[p] = {last_ts[p], PORT_W'(p) - last_ts[p][PORT_W-1:0]};
+  end
+
+  // Time limit stages below the time of day, with any port timing. The
+  // borrow case is bounded through the decrement, so it also holds in the
+  // reset state, where the borrow is set with a zero upper half.
+  logic [TS_W:0] hold_wide;
+  logic [TS_W:0] tod_stage;
+  logic [TS_W:0] borrow_limit;
+
+  assign hold_wide    = (TS_W + 1)'(hold_window);
+  assign tod_stage    = {1'b0, u_sequencer.tod_q};
+  assign borrow_limit = {1'b0, u_sequencer.tod_high_q - 1'b1, u_sequencer.limit_low_q};
+
+  always_comb begin
+    if (live) begin
+
+`ifdef SEQ_TIME_FACT
+      `SEQ_TIME_FACT(u_sequencer.tod_q <= tod);
+      `SEQ_TIME_FACT(u_sequencer.tod_high_q <= u_sequencer.tod_q[TS_W-1:HALF]);
+      `SEQ_TIME_FACT(u_sequencer.tod_high_less_q == '1
+                     || u_sequencer.tod_high_less_q < u_sequencer.tod_high_q);
+      if (!u_sequencer.limit_borrow_q) begin
+        `SEQ_TIME_FACT({1'b0, u_sequencer.tod_high_q, u_sequencer.limit_low_q} + hold_wide
+                       <= tod_stage);
+      end else if (u_sequencer.tod_high_q != '0) begin
+        `SEQ_TIME_FACT(borrow_limit + hold_wide <= tod_stage);
+      end
+      if (u_sequencer.limit_valid_q) begin
+        `SEQ_TIME_FACT({1'b0, u_sequencer.limit_q} + hold_wide <= tod_stage);
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (live_q && head_valid_q[p] && u_sequencer.time_q[p]) begin
+          `SEQ_TIME_FACT({1'b0, key_ts_q[p]} + hold_wide <= {1'b0, tod_q});
+        end
+      end
+`endif
+
+`ifdef SEQ_TREE_FACT
+      // Horizon tree against the present watermarks
+      for (int n = 1; n < PORTS; n++) begin
+        for (int q = 0; q < PORTS; q++) begin
+          for (int stage = 1; stage <= STAGES; stage++) begin
+            if (stage == STAGES - $clog2(
+                    n + 1
+                ) + 1 && ((q + PORTS) >> stage) == n &&
+                    u_sequencer.u_horizon.stage_mask[stage][q]) begin
+              `SEQ_TREE_FACT(u_sequencer.u_horizon.node_valid[n]);
+              `SEQ_TREE_FACT(u_sequencer.u_horizon.node_key[n] <= mark[q]);
+            end
+          end
+        end
+      end
+`endif
+
+    end
+  end
+
+`ifdef SEQ_INGRESS
+
+  // Time limit stages counted from the first active cycle
+  logic [   2:0] active_cycles;
+  logic [HALF:0] low_sum;
+  logic [TS_W-1:0] low_source;
 
   always_ff @(posedge clk) begin
     if (!live) begin
@@ -268,10 +335,6 @@ module seq_formal
 
   assign low_sum    = {1'b0, u_sequencer.limit_low_q} + (HALF + 1)'(hold_window);
   assign low_source = {u_sequencer.tod_high_q, low_sum[HALF-1:0]};
-
-  for (genvar p = 0; p < PORTS; p++) begin : g_last
-    assign last_key[p] = {last_ts[p], PORT_W'(p) - last_ts[p][PORT_W-1:0]};
-  end
 
   always_comb begin
     if (live) begin
@@ -291,7 +354,7 @@ module seq_formal
       if (active_cycles == 3'd0) begin
         `SEQ_LIMIT_FACT(u_sequencer.tod_q == '0);
         `SEQ_LIMIT_FACT(u_sequencer.limit_low_q == '0);
-        `SEQ_LIMIT_FACT(!u_sequencer.limit_borrow_q);
+        `SEQ_LIMIT_FACT(u_sequencer.limit_borrow_q);
         `SEQ_LIMIT_FACT(u_sequencer.limit_q == '0);
         `SEQ_LIMIT_FACT(!u_sequencer.limit_valid_q);
       end else begin
@@ -313,23 +376,6 @@ module seq_formal
       if (active_cycles == 3'd4 && u_sequencer.limit_valid_q) begin
         `SEQ_LIMIT_FACT(
             {1'b0, u_sequencer.limit_q} + (TS_W + 1)'(hold_window) <= {1'b0, u_sequencer.tod_q});
-      end
-`endif
-
-`ifdef SEQ_TREE_FACT
-      // Horizon tree against the present watermarks
-      for (int n = 1; n < PORTS; n++) begin
-        for (int q = 0; q < PORTS; q++) begin
-          for (int stage = 1; stage <= STAGES; stage++) begin
-            if (stage == STAGES - $clog2(
-                    n + 1
-                ) + 1 && ((q + PORTS) >> stage) == n &&
-                    u_sequencer.u_horizon.stage_mask[stage][q]) begin
-              `SEQ_TREE_FACT(u_sequencer.u_horizon.node_valid[n]);
-              `SEQ_TREE_FACT(u_sequencer.u_horizon.node_key[n] <= mark[q]);
-            end
-          end
-        end
       end
 `endif
 
@@ -367,8 +413,6 @@ module seq_formal
     end
   end
 
-`ifdef SEQ_INGRESS
-
   always_comb begin
     if (live) begin
 
@@ -385,8 +429,6 @@ module seq_formal
 
     end
   end
-
-`endif
 
   always_comb begin
     popped_rejoined = |(pop & rejoined);

@@ -1,0 +1,24 @@
+# ============================================================================
+# seq_lemma_time.sby : time limit stages below the time of day
+# ============================================================================
+
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SEQ_PROVE_TIME --top seq_formal hsm_pkg.sv hsm_port_if.sv hsm_seq_if.sv hsm_cfg_if.sv hsm_stat_if.sv hsm_seq_horizon.sv hsm_sequencer.sv seq_formal.sv
+prep -top seq_formal
+
+[files]
+rtl/pkg/hsm_pkg.sv
+rtl/if/hsm_port_if.sv
+rtl/if/hsm_seq_if.sv
+rtl/if/hsm_cfg_if.sv
+rtl/if/hsm_stat_if.sv
+rtl/sequencer/hsm_seq_horizon.sv
+rtl/sequencer/hsm_sequencer.sv
+dv/formal/sequencer/seq_formal.sv
