@@ -21,5 +21,13 @@ bind hsm_sequencer hsm_sequencer_chk #(
     .out_data     (out_data),
     .journal_ready(out.journal_ready),
     .router_ready (out.router_ready),
-    .fire         (out.fire)
+    .fire         (out.fire),
+    .tod_stage    (tod_q),
+    .tod_high     (tod_high_q),
+    .tod_high_less(tod_high_less_q),
+    .limit_low    (limit_low_q),
+    .limit_borrow (limit_borrow_q),
+    .limit        (limit_q),
+    .limit_valid  (limit_valid_q),
+    .time_flag    (time_q)
 );

@@ -25,7 +25,15 @@ module hsm_sequencer_chk
     input seq_msg_t                      out_data,
     input logic                          journal_ready,
     input logic                          router_ready,
-    input logic                          fire
+    input logic                          fire,
+    input logic        [       TS_W-1:0] tod_stage,
+    input logic        [     TS_W/2-1:0] tod_high,
+    input logic        [     TS_W/2-1:0] tod_high_less,
+    input logic        [     TS_W/2-1:0] limit_low,
+    input logic                          limit_borrow,
+    input logic        [       TS_W-1:0] limit,
+    input logic                          limit_valid,
+    input logic        [  NUM_PORTS-1:0] time_flag
 );
 
   localparam int KEY_W = TS_W + PORT_W;
@@ -227,8 +235,86 @@ module hsm_sequencer_chk
   end
 
   // ==========================================================================
+  // Time limit stages
+  // ==========================================================================
+
+  // The stages load only while a port is active, so after a change of the
+  // hold window their checks wait for enough active cycles to refill them.
+  localparam int HALF = TS_W / 2;
+  localparam int HOLD_SETTLE = 4;
+
+  logic [          2:0] hold_age;
+  logic [   HOLD_W-1:0] hold_past;
+  logic                 hold_settled;
+  logic [     TS_W-1:0] tod_past;
+  logic [     TS_W-1:0] key_ts_past   [NUM_PORTS];
+  logic [NUM_PORTS-1:0] head_past;
+  logic [       TS_W:0] hold_wide;
+  logic [       TS_W:0] tod_stage_wide;
+  logic                 stage_below;
+  logic                 borrow_below;
+  logic                 limit_below;
+  logic [NUM_PORTS-1:0] time_below;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_age  <= '0;
+      head_past <= '0;
+    end else begin
+      if (hold_window != hold_past) begin
+        hold_age <= '0;
+      end else if (|active && hold_age != 3'(HOLD_SETTLE)) begin
+        hold_age <= hold_age + 1'b1;
+      end
+      head_past <= head_valid;
+    end
+    hold_past <= hold_window;
+    tod_past  <= tod;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      key_ts_past[p] <= head[p].key_ts;
+    end
+  end
+
+  assign hold_settled   = hold_age == 3'(HOLD_SETTLE) && hold_window == hold_past;
+  assign hold_wide      = (TS_W + 1)'(hold_window);
+  assign tod_stage_wide = {1'b0, tod_stage};
+  assign stage_below    = {1'b0, tod_high, limit_low} + hold_wide <= tod_stage_wide;
+  assign borrow_below   = {1'b0, tod_high - 1'b1, limit_low} + hold_wide <= tod_stage_wide;
+  assign limit_below    = {1'b0, limit} + hold_wide <= tod_stage_wide;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_time_below
+    assign time_below[p] = {1'b0, key_ts_past[p]} + hold_wide <= {1'b0, tod_past};
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
+
+  tod_stage_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) tod_stage <= tod);
+
+  tod_high_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) tod_high <= tod_stage[TS_W-1:HALF]);
+
+  tod_high_less_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tod_high_less == '1 || tod_high_less < tod_high);
+
+  limit_low_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_settled && !limit_borrow |-> stage_below);
+
+  limit_borrow_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_settled && limit_borrow && tod_high != '0 |-> borrow_below);
+
+  limit_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_settled && limit_valid |-> limit_below);
+
+  time_flag_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_settled |-> (time_flag & head_past & ~time_below) == '0);
 
   one_pop :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop));
