@@ -4,10 +4,10 @@
 
 [options]
 mode prove
-depth 8
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SEQ_ORDER -D SEQ_FLOOR -D SEQ_ASSUME_LEMMAS -D SEQ_HEAD_DELAY --top seq_formal hsm_pkg.sv hsm_port_if.sv hsm_seq_if.sv hsm_cfg_if.sv hsm_stat_if.sv hsm_seq_horizon.sv hsm_sequencer.sv seq_formal.sv
