@@ -247,7 +247,7 @@ module hsm_sequencer_chk
   logic [   HOLD_W-1:0] hold_past;
   logic                 hold_settled;
   logic [     TS_W-1:0] tod_past;
-  logic [     TS_W-1:0] key_ts_past   [NUM_PORTS];
+  logic [     TS_W-1:0] key_ts_past    [NUM_PORTS];
   logic [NUM_PORTS-1:0] head_past;
   logic [       TS_W:0] hold_wide;
   logic [       TS_W:0] tod_stage_wide;
@@ -309,8 +309,7 @@ module hsm_sequencer_chk
       hold_settled && limit_borrow && tod_high != '0 |-> borrow_below);
 
   limit_behind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hold_settled && limit_valid |-> limit_below);
+  assert property (@(posedge clk) disable iff (!rst_n) hold_settled && limit_valid |-> limit_below);
 
   time_flag_behind :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -280,11 +280,12 @@ module seq_formal
 `ifdef SEQ_TIME_FACT
       `SEQ_TIME_FACT(u_sequencer.tod_q <= tod);
       `SEQ_TIME_FACT(u_sequencer.tod_high_q <= u_sequencer.tod_q[TS_W-1:HALF]);
-      `SEQ_TIME_FACT(u_sequencer.tod_high_less_q == '1
+      `SEQ_TIME_FACT(
+          u_sequencer.tod_high_less_q == '1
                      || u_sequencer.tod_high_less_q < u_sequencer.tod_high_q);
       if (!u_sequencer.limit_borrow_q) begin
-        `SEQ_TIME_FACT({1'b0, u_sequencer.tod_high_q, u_sequencer.limit_low_q} + hold_wide
-                       <= tod_stage);
+        `SEQ_TIME_FACT(
+            {1'b0, u_sequencer.tod_high_q, u_sequencer.limit_low_q} + hold_wide <= tod_stage);
       end else if (u_sequencer.tod_high_q != '0) begin
         `SEQ_TIME_FACT(borrow_limit + hold_wide <= tod_stage);
       end
