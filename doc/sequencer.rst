@@ -79,6 +79,15 @@ old limit is safe because the time of day never decreases, so it only
 delays releases. Before ``tod`` reaches ``hold_window`` the limit
 is invalid and the time rule never holds.
 
+The borrow of the low half resets set, so the limit stays invalid from
+reset until the first sample of the time of day has passed every stage.
+The decrement of the upper half follows that half one cycle later. When the
+upper half leaves zero while the borrow is set, the decrement still holds
+all ones for that cycle, so the limit is also held invalid while the borrow
+is set and the decrement is all ones. A head due in that cycle is released
+one cycle later. After any other step of the upper half the stale
+decrement only gives a lower limit for one cycle.
+
 The horizon rule holds when the key of W is below the horizon of every other
 active port. Non-empty ports are covered by the matrix. The horizon of an
 empty active port is ``{watermark, (p - watermark[3:0]) mod 16}``, and these

@@ -969,8 +969,8 @@ FAIL, UNKNOWN, ERROR, a missing status file or a run longer than
 ``dv/known_issues.txt`` as ``make formal <name>`` may end in FAIL.
 ``make formal P=seq_once`` runs one proof. Each property of a proof is also
 written as a concurrent assertion in the bound checker of its unit, so it
-runs in every simulation test. Lemmas that only serve the induction are not
-repeated there.
+runs in every simulation test. Of the lemmas that serve the induction, only
+those of ``seq_lemma_time`` are repeated there.
 
 Sequencer
 ---------
@@ -1005,7 +1005,8 @@ as the following table lists.
 
 The proofs are listed in the following table with their results from
 ``make formal``. All proofs but ``seq_order``, ``seq_order_delay``,
-``seq_once`` and ``seq_mask`` add the two assumptions of the ingress timing:
+``seq_lemma_time``, ``seq_lemma_tree``, ``seq_once`` and ``seq_mask`` add
+the two assumptions of the ingress timing:
 a port shows a head only after it has been active for four cycles (the
 ingress pipeline takes six), and the time of day is at least 2^32 ns (a time
 core that counts from the epoch). ``seq_order_delay`` adds the first of them
@@ -1019,19 +1020,25 @@ keeps the limit one step behind and can hold a due head for ever.
    ==================== ====================================== ============= ========= ===========
    Proof                Property                               Engine, mode  Depth     Result
    ==================== ====================================== ============= ========= ===========
-   seq_order            Release rule and horizon floor, with   smtbmc yices, unbounded FAIL, known
-                        any port timing                        prove, k 4              issue
-   seq_order_delay      As seq_order, with heads held back     smtbmc yices, unbounded FAIL, known
-                        four cycles                            prove, k 8              issue
+   seq_order            Release rule and horizon floor, with   smtbmc        unbounded PASS
+                        any port timing                        bitwuzla,
+                                                               prove, k 2
+   seq_order_delay      As seq_order, with heads held back     smtbmc        unbounded PASS
+                        four cycles                            bitwuzla,
+                                                               prove, k 2
    seq_order_ingress    Release rule, with the ingress         smtbmc yices, unbounded PASS
                         assumptions                            prove, k 2
    seq_floor            Horizon floor, with the ingress        smtbmc        unbounded PASS
                         assumptions                            bitwuzla,
                                                                prove, k 2
+   seq_lemma_time       Time limit stages and time flags       smtbmc yices, unbounded PASS
+                        below the time of day, with any port   prove, k 2
+                        timing
    seq_lemma_limit      Time limit stages against the time     smtbmc yices, unbounded PASS
-                        of day                                 prove, k 4
-   seq_lemma_tree       Horizon tree against the watermarks    smtbmc yices, unbounded PASS
-                                                               prove, k 4
+                        of day, counted from the first active  prove, k 4
+                        cycle
+   seq_lemma_tree       Horizon tree against the watermarks,   smtbmc yices, unbounded PASS
+                        with any port timing                   prove, k 4
    seq_once             Every release leaves exactly once,     smtbmc yices, unbounded PASS
                         late flag                              prove, k 4
    seq_bound            Release within 5 cycles once due       smtbmc yices, unbounded PASS
@@ -1075,55 +1082,79 @@ waits for the tree to sample that port. Whether both tests reach 5 was not
 shown, so the bound may not be tight: a cover run of 16 cycles was stopped
 undecided after 40 minutes.
 
-``seq_order_ingress``, ``seq_floor`` and ``seq_bound`` assume the two
-lemma sets, which ``seq_lemma_limit`` and ``seq_lemma_tree`` prove on their
-own. The lemmas tie the stored state that rests while idle (the time limit
-stages and the horizon tree) to the present time of day and watermarks,
-which k-induction cannot see from an arbitrary start. ``seq_floor`` also
-assumes the release rule that ``seq_order_ingress`` proves. No proof
-assumes a property that depends on its own.
+The proofs by induction assume lemmas that tie the stored state that rests
+while idle (the time limit stages and the horizon tree) to the present time
+of day and watermarks, which k-induction cannot see from an arbitrary
+start. Each lemma set is proved on its own. ``seq_lemma_time`` bounds every
+time limit stage by the time of day for any port timing: the registered
+time of day, the upper half and its decrement, the low half with its borrow
+(through the decrement while the borrow is set), the limit while
+``limit_valid_q`` is set, and every per-head time flag
+(``key_ts + hold_window <= tod`` of the cycle it was set). ``seq_lemma_tree``
+bounds every node of the horizon tree by the watermark keys of the ports in
+its sampled set. ``seq_lemma_limit`` adds, for the ingress timing, the state
+of each stage counted from the first active cycle. ``seq_order`` and
+``seq_order_delay`` assume ``seq_lemma_time`` and ``seq_lemma_tree`` and
+assert the horizon floor together with three invariants of it (the
+frontier is not below the floor, a port that has joined since has its
+watermark at the floor's timestamp or above, and every other active port
+has its watermark key or its last head key at the floor or above).
+``seq_order_ingress``, ``seq_floor`` and ``seq_bound`` assume all three lemma
+sets, and ``seq_floor`` also assumes the release rule that
+``seq_order_ingress`` proves. No proof assumes a property that depends on
+its own. With the lemmas ``seq_order`` and ``seq_order_delay`` close at
+k 2, below their former depths of 4 and 8. They run on bitwuzla, because
+yices had not finished the induction step of either after 10 minutes at
+the former depths, nor after 4 minutes at k 2.
 
-``seq_order`` fails with a counterexample of four cycles, kept as a known
-issue. After reset, port 1 becomes active with the time of day at 0 and a
-hold window of 4,096 ns. In the next cycle ``limit_valid_q`` is set from the
-reset value of ``limit_borrow_q``, while ``limit_q`` still holds its reset
-value 0. A head with ``key_ts`` 0 that appears in that cycle is popped by
-the time test in the cycle after, although the time of day is below the
-hold window. ``seq_order_delay`` holds heads back for four cycles after a
-port becomes active and fails with a second counterexample, also kept as a
-known issue. The upper half of the time of day steps from 0 to
-``0x80000000`` while the low half is below the hold window, and for one
-cycle ``tod_high_less_q`` still holds the decrement of 0 (all ones), so the
-limit is ``0xffffffff_fffff000`` and every head passes the time test. In
-the engine the first case cannot occur, because a port shows its first head
-six cycles after it becomes active. The second needs a time of day that
-leaves the range below 2^32 ns while heads wait, which a time core counting
-from the epoch never does but the testbench time model can. Neither has
-shown in the tests run with the new assertions (the sequencer unit tests
-and five top-level tests).
+Both order proofs first failed on a fault of the time limit, now fixed in
+``hsm_sequencer``. The counterexample of ``seq_order`` (four cycles) had
+port 1 become active after reset with the time of day at 0 and a hold
+window of 4,096 ns. ``limit_valid_q`` was set from the reset value 0 of
+``limit_borrow_q`` while ``limit_q`` still held its reset value 0, so a head
+with ``key_ts`` 0 was popped by the time test although the time of day was
+below the hold window. The counterexample of ``seq_order_delay`` had the
+upper half of the time of day step from 0 to ``0x80000000`` while the low
+half was below the hold window. For one cycle ``tod_high_less_q`` still held
+the decrement of 0 (all ones), so the limit was ``0xffffffff_fffff000`` and
+every head passed the time test. ``limit_borrow_q`` now resets set, and the
+limit is marked invalid while the borrow is set and either the upper half
+is 0 or its decrement is all ones. ``seq_lemma_time`` shows that the limit
+is then never above ``tod - hold_window`` in either case or any other, and
+the bound checker checks the same facts in every simulation once the hold
+window has been unchanged for four active cycles. The fix adds
+no cycle after reset, because the first limit built from a sample of the
+time of day is valid in the same cycle as before. When the upper half
+leaves 0 with the borrow set, the limit is withheld for one cycle where it
+was wrong before, so a head due in that cycle is released one cycle later.
+``seq_bound`` (5 cycles) still passes, but its time of day stays at or
+above 2^32 ns, so it does not cover that step. The 16 sequencer unit
+tests, among them ``seq_latency`` (time release 3 cycles after the head is
+due) and ``seq_rate``, as well as ``top_performance`` (0.5 releases a
+cycle) and ``top_fair_sequencing``, pass with the fix and the new checks.
 
-The following table gives the wall time of each proof in ``make formal``
-on the shared 8-core machine, whose load average stood between 40 and 80
-during the runs. Seven proofs ran together (``JOBS=4``), and ``seq_floor``
-and ``seq_bound`` ran apart. An earlier run of ``seq_bound`` at a higher
-load took 1,365 s, beyond ``FORMAL_TIMEOUT``. The target of
-about 8 minutes for the whole of ``make formal`` on an idle 8-core machine
-has not been measured.
+The following table gives the wall time of each proof in one run of
+``make formal P='seq_*' JOBS=4`` on the shared 8-core machine, whose load
+average fell from about 30 to 9 during the run. ``seq_bound`` came within
+74 s of ``FORMAL_TIMEOUT``, and an earlier run of it at a higher load took
+1,365 s. The target of about 8 minutes for the whole of ``make formal`` on
+an idle 8-core machine has not been measured.
 
 .. table:: Sequencer proof times
 
    ==================== ========= ==================
    Proof                Seconds   Result
    ==================== ========= ==================
-   seq_order            38        FAIL, known issue
-   seq_order_delay      29        FAIL, known issue
-   seq_order_ingress    69        PASS
-   seq_floor            67        PASS
-   seq_lemma_limit      16        PASS
-   seq_lemma_tree       55        PASS
-   seq_once             86        PASS
-   seq_bound            308       PASS
-   seq_mask             20        PASS
+   seq_order            212       PASS
+   seq_order_delay      201       PASS
+   seq_order_ingress    105       PASS
+   seq_floor            78        PASS
+   seq_lemma_time       9         PASS
+   seq_lemma_limit      4         PASS
+   seq_lemma_tree       6         PASS
+   seq_once             11        PASS
+   seq_bound            406       PASS
+   seq_mask             4         PASS
    ==================== ========= ==================
 
 The proofs leave out the following: reset under traffic and a change of
