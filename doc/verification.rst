@@ -1135,26 +1135,28 @@ cycle) and ``top_fair_sequencing``, pass with the fix and the new checks.
 
 The following table gives the wall time of each proof in one run of
 ``make formal P='seq_*' JOBS=4`` on the shared 8-core machine, whose load
-average fell from about 30 to 9 during the run. ``seq_bound`` came within
-74 s of ``FORMAL_TIMEOUT``, and an earlier run of it at a higher load took
-1,365 s. The target of about 8 minutes for the whole of ``make formal`` on
-an idle 8-core machine has not been measured.
+average fell from about 10 to 3 during the run. In a run just before, at a
+load that fell from about 30, ``seq_bound`` took 406 s, within 74 s of
+``FORMAL_TIMEOUT``, and ``seq_order`` and ``seq_order_delay`` took 212 s
+and 201 s. An earlier run of ``seq_bound`` at a higher load took 1,365 s.
+The target of about 8 minutes for the whole of ``make formal`` on an idle
+8-core machine has not been measured.
 
 .. table:: Sequencer proof times
 
    ==================== ========= ==================
    Proof                Seconds   Result
    ==================== ========= ==================
-   seq_order            212       PASS
-   seq_order_delay      201       PASS
-   seq_order_ingress    105       PASS
-   seq_floor            78        PASS
+   seq_order            96        PASS
+   seq_order_delay      88        PASS
+   seq_order_ingress    21        PASS
+   seq_floor            81        PASS
    seq_lemma_time       9         PASS
-   seq_lemma_limit      4         PASS
+   seq_lemma_limit      3         PASS
    seq_lemma_tree       6         PASS
-   seq_once             11        PASS
-   seq_bound            406       PASS
-   seq_mask             4         PASS
+   seq_once             14        PASS
+   seq_bound            281       PASS
+   seq_mask             5         PASS
    ==================== ========= ==================
 
 The proofs leave out the following: reset under traffic and a change of
