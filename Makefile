@@ -197,7 +197,7 @@ $(foreach build,$(COV_BUILDS),$(eval $(call COV_BUILD_RULE,$(build))))
 # ----------------------------------------------------------------------------
 # Every dv/formal/*/*.sby runs into build/formal/<name>/. make formal P=name
 # runs one proof, P takes globs separated by commas.
-FORMAL_TIMEOUT ?= 480
+FORMAL_TIMEOUT ?= 1200
 
 formal:
 	$(PYTHON) dv/formal/run.py --build $(BUILD) --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT) \

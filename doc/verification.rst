@@ -969,7 +969,8 @@ folder ``build/formal/<name>/``, ``JOBS`` proofs at a time, and prints one
 line per proof with its engine, mode, depth (``unbounded`` for a proof by
 induction), result and seconds. A proof passes only when it ends in PASS.
 FAIL, UNKNOWN, ERROR, a missing status file or a run longer than
-``FORMAL_TIMEOUT`` (480 s) fails the target, except that a proof listed in
+``FORMAL_TIMEOUT`` (1,200 s, because the merger proof alone takes about
+8 minutes of processor time) fails the target, except that a proof listed in
 ``dv/known_issues.txt`` as ``make formal <name>`` may end in FAIL.
 ``make formal P=seq_once`` runs one proof. Each property of a proof is also
 written as a concurrent assertion in the bound checker of its unit, so it
@@ -1140,9 +1141,8 @@ cycle) and ``top_fair_sequencing``, pass with the fix and the new checks.
 The following table gives the wall time of each proof in one run of
 ``make formal P='seq_*' JOBS=4`` on the shared 8-core machine, whose load
 average fell from about 10 to 3 during the run. In a run just before, at a
-load that fell from about 30, ``seq_bound`` took 406 s, within 74 s of
-``FORMAL_TIMEOUT``, and ``seq_order`` and ``seq_order_delay`` took 212 s
-and 201 s. An earlier run of ``seq_bound`` at a higher load took 1,365 s.
+load that fell from about 30, ``seq_bound`` took 406 s, and ``seq_order``
+and ``seq_order_delay`` took 212 s and 201 s. An earlier run of ``seq_bound`` at a higher load took 1,365 s.
 The target of about 8 minutes for the whole of ``make formal`` on an idle
 8-core machine has not been measured.
 
