@@ -13,3 +13,4 @@ lint_off -rule UNDRIVEN -file "*rtl/lane/hsm_*_if.sv"
 
 // Package constants of absent units
 lint_off -rule UNUSEDPARAM -file "*rtl/lane/hsm_lane_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/lane/hsm_uncross_pkg.sv"
