@@ -66,7 +66,7 @@ PINS_H_sequencer           = M4 M6
 PINS_V_sequencer           = M5 M7
 UTILIZATION_csr            = 40
 
-# The cancel and sweep engines reach both the order store and the price
+# The cancel, sweep and uncross engines reach both the order store and the price
 # ladder, so they too have more pins than their cells give room for
 UTILIZATION_cancel         = 12
 PINS_H_cancel              = M4 M6
@@ -74,6 +74,9 @@ PINS_V_cancel              = M5 M7
 UTILIZATION_sweep          = 40
 PINS_H_sweep               = M4 M6
 PINS_V_sweep               = M5 M7
+UTILIZATION_uncross        = 40
+PINS_H_uncross             = M4 M6
+PINS_V_uncross             = M5 M7
 
 # The instrument table RAM (fakeram7_2048x39) is 166.6 um tall, more than
 # the side of a router die at the default utilization
