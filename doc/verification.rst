@@ -1380,8 +1380,8 @@ The following table gives the result of ``make gls``.
    ======================================== ==================================
    Cycles simulated                         4,989
    Cycles with the control outputs checked  4,979
-   Simulation run time, peak memory         44 s, 1.9 GB
-   With synthesis, peak memory              15 minutes, 5.4 GB
+   Simulation run time, peak memory         21 to 44 s, 1.9 GB
+   With synthesis, peak memory              4 to 15 minutes, 5.4 GB
    Model checks                             pass (69 reports, 52 updates,
                                             3 journal bursts)
    Control outputs known after reset        pass, every control output known
