@@ -121,12 +121,14 @@ test-long:
 # The tests of make test run again under Verilator, with line, branch and
 # covergroup coverage. One build serves every test of a file list and top,
 # and at most two builds run at once because each can take several GB. The
-# full-size and figure lists are left out (doc/verification.rst, Coverage).
+# full-size, four-lane and figure builds are left out, by list or by top
+# (doc/verification.rst, Coverage).
 COV_DIR        := $(BUILD)/coverage
 COV_LISTS      := dv/tests/tests.list $(sort $(wildcard dv/unit/*/tests.list))
 COV_SKIP       := dv/tests/hsm_tb_full.f dv/tests/hsm_tb_figures.f dv/tests/hsm_tb_l4.f
+COV_SKIP_TOPS  := tb_lane_full
 COV_TABLE      := $(shell sed -e 's/\#.*//' $(COV_LISTS) | awk 'NF >= 4 {print $$1 ":" $$2 ":" $$3}')
-COV_KEPT       := $(foreach row,$(COV_TABLE),$(if $(filter $(COV_SKIP),$(word 2,$(subst :, ,$(row)))),,$(row)))
+COV_KEPT       := $(foreach row,$(COV_TABLE),$(if $(filter $(COV_SKIP) $(COV_SKIP_TOPS),$(wordlist 2,3,$(subst :, ,$(row)))),,$(row)))
 COV_TESTS      := $(foreach row,$(COV_KEPT),$(word 1,$(subst :, ,$(row))))
 COV_COMMA      := ,
 COV_SPACE      := $(subst x, ,x)
