@@ -1286,7 +1286,7 @@ state them in simulation.
    taken first, and no event is taken twice
    Entries are loaded once each, in the order they were    ``a_entry_seq_increasing``
    written
-   Each beat that a taken event is due (``doc/merger.rst``, ``a_report_due``,
+   Each beat that a taken event is due (Output merger,     ``a_report_due``,
    Event to beat mapping) leaves exactly once, with the    ``a_md_due``
    sequence number of the entry it was taken under, and
    no beat of an event taken later leaves on the same
