@@ -586,7 +586,10 @@ failed under Verilator alone, as listed in ``dv/known_issues.txt``, and
 ``lane_full_random`` (the full-size lane bench, compiled without
 optimization) ran past the 300 s limit of the runner. The four tests of
 the top ``tb_lane_full`` have since been left out, as the other full-size
-builds are. The step took 25 minutes, builds included.
+builds are. The step took 25 minutes, builds included. A second run on a
+fresh clone without them passed 180 of its 181 tests, with
+``order_store_large`` failing as listed, gave the same figures and took 23
+minutes.
 
 .. table:: Coverage of the RTL (``make coverage``)
 
