@@ -579,31 +579,31 @@ never counts a statement that returns from a function, so the return-only
 case items of the merger's type decode and of the register map decode are
 listed as exclusions with that reason.
 
-``order_store_large`` fails under Verilator because of a scheduling fault
+``order_store_large`` failed under Verilator because of a scheduling fault
 of Verilator 5.052 with ``--timing``, not of the store. The scan loop of
-``tb_order_store`` drops ``scan_read`` with a non-blocking assignment at the
-end of each pass and asserts it again at the start of the next pass, in the
-same time step. IEEE 1800-2017 (section 4.6) performs non-blocking
+``tb_order_store`` dropped ``scan_read`` with a non-blocking assignment at
+the end of each pass and asserted it again at the start of the next pass,
+in the same time step. IEEE 1800-2017 (section 4.6) performs non-blocking
 assignments in the order they ran, so the request must stay asserted, as it
-does in the simulator. The Verilator build keeps the drop, so the store sees
-only the request for row 0 and every later row returns the bits of row 0.
-Every flag of rows 1 to 31 that differs from the same bit of row 0 is then
-reported. The 64-slot tests have one row and are not affected. The reduced
-case ``order_store_scan`` sets one flag in the second row of a 256-slot
-store, the smallest with two rows, and scans both rows with the same loop.
-It counts the clock edges that see a scan request and expects two. The
-plusarg ``+trace`` prints the requests, ``scan_bits`` and both flag rows of
-the store at every edge. Up to the edge of the second request the two
-traces differ only where the simulator shows X and Verilator shows 0 (the
-flag rows before reset and ``scan_bits`` before the first scan). At that
-edge the simulator sees the request and Verilator does not, while the flag
-rows stay equal in every cycle. A copy of ``tb_order_store`` that keeps
-``scan_read`` asserted through the loop, built with the options of ``make
-coverage``, passed under Verilator for seeds 1 to 5. In the simulator
-``make test T=order_store_large`` reports the test as a known issue now
-passing, and the runner passed the same bench with seeds 1, 2, 4 and 5 as
-well. Both tests stay listed in ``dv/known_issues.txt`` until Verilator
-orders these assignments correctly.
+does in the simulator. The Verilator build keeps the drop, so the store saw
+only the request for row 0 and every later row returned the bits of row 0.
+Every flag of rows 1 to 31 that differed from the same bit of row 0 was
+then reported. The store's flag rows were right in every cycle.
+
+The reduced case ``order_store_scan`` keeps that loop as evidence. It sets
+one flag in the second row of a 256-slot store, the smallest with two rows,
+scans both rows with the same loop and expects two clock edges that see a
+scan request. The plusarg ``+trace`` prints the requests, ``scan_bits`` and
+both flag rows of the store at every edge. Up to the edge of the second
+request the two traces differ only where the simulator shows X and
+Verilator shows 0 (the flag rows before reset and ``scan_bits`` before the
+first scan). At that edge the simulator sees the request and Verilator
+does not. The test passes in the simulator, fails under Verilator and is
+listed in ``dv/known_issues.txt`` until Verilator orders these assignments
+correctly. The scan loop of ``tb_order_store`` now keeps the request
+asserted through the loop and drops it once after it, which checks the
+same flags, and ``order_store_large`` passes under Verilator (seeds 1 to 3,
+built with the options of ``make coverage``) and in the simulator.
 
 The following table gives the figures of one run of ``make coverage``
 within ``.ci/run`` on a fresh clone, on the 8-core machine while layouts

@@ -307,12 +307,13 @@ module tb_order_store_core #(
     port.transient_take <= 1'b0;
     @(negedge clk);
 
-    // Scan rows against the flags
+    // Scan rows against the flags. The request stays asserted through the
+    // loop, because Verilator loses a raise that follows a drop in the same
+    // time step (order_store_scan).
     for (int r = 0; r * SCAN_ROW_W < SLOTS; r++) begin
       port.scan_read <= 1'b1;
       port.scan_row  <= (SLOT_W - SCAN_BITS_W)'(r);
       @(negedge clk);
-      port.scan_read <= 1'b0;
       for (int i = 0; i < SCAN_ROW_W && r * SCAN_ROW_W + i < SLOTS; i++) begin
         if (port.scan_bits[i] !== valid_flag[r*SCAN_ROW_W+i]) begin
           $error("scan bit of slot %0d is %0d", r * SCAN_ROW_W + i, port.scan_bits[i]);
@@ -320,6 +321,7 @@ module tb_order_store_core #(
         end
       end
     end
+    port.scan_read <= 1'b0;
 
     // Flag changes in every cycle on a few rows, each row scanned and each
     // flag read right behind its change. A scan sees the changes of earlier
