@@ -947,7 +947,7 @@ every flag change. The following table lists the tests.
                             through single uncrosses and walks, on 256 and
                             64 slots
    ``order_store_*``        Order store against its reference, 64 and 4,096
-                            slots
+                            slots, and a scan of two rows at 256 slots
    ======================== ====================================================
 
 Not Built
