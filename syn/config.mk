@@ -78,6 +78,12 @@ UTILIZATION_uncross        = 40
 PINS_H_uncross             = M4 M6
 PINS_V_uncross             = M5 M7
 
+# The whole matcher carries the book ports of all three engines (2,644
+# pins), so it takes their pin layers
+UTILIZATION_matcher        = 40
+PINS_H_matcher             = M4 M6
+PINS_V_matcher             = M5 M7
+
 # The instrument table RAM (fakeram7_2048x39) is 166.6 um tall, more than
 # the side of a router die at the default utilization
 UTILIZATION_router         = 35
