@@ -865,6 +865,70 @@ the pending flag clear through the row read to the held flag row. The
 latest path of the layout estimate runs in the uncross gather from the
 visible sums to its FIFO. Layout was not run.
 
+Layout
+======
+
+At the layout size the lane is past 40,000 cells, so ``make pnr`` lays it
+out in parts, each from a flat-port wrapper in ``rtl/pnr/`` that turns the
+lane interfaces into ports. The following table gives the lane layouts and
+the units that each contains.
+
+.. table:: Lane layouts
+
+   ================ ============================= ======================================
+   Layout           Top                           Contents
+   ================ ============================= ======================================
+   ``matcher``      ``hsm_pnr_matcher``           ``hsm_matcher`` whole: command
+                                                  engine, book mux, event hold,
+                                                  trailing stage and the cancel,
+                                                  sweep and uncross engines
+   ``order_store``  ``hsm_pnr_order_store``       ``hsm_order_store``
+   ``price_ladder`` ``hsm_pnr_price_ladder``      ``hsm_price_ladder`` with 8
+                                                  instruments
+   ``cancel``       ``hsm_pnr_cancel``            ``hsm_cancel``
+   ``sweep``        ``hsm_pnr_sweep``             ``hsm_sweep`` with the FOK sums
+   ``uncross``      ``hsm_pnr_uncross``           ``hsm_uncross`` with the price search
+   ``auction``      ``hsm_auction``               Price search alone
+   ================ ============================= ======================================
+
+The command engine (``hsm_matcher_command``) and the book mux
+(``hsm_lane_book_mux``) are laid out only inside the ``matcher`` layout,
+because their ports are the lane interfaces of the three engines. The
+layout holds the engines too, so the paths from the book mux into the
+engines are routed and timed. Its ports face the order store, the price
+ladder, the command input of the lane and the event FIFO, 2,644 pins with
+the clock and reset, so the die is sized at 40% utilization with the pins
+on M4 and M6 (horizontal) and M5 and M7 (vertical), as for the engines
+laid out alone. Every port is timed with the unit budgets of
+``syn/hsm_unit.sdc``.
+
+The following table gives the result of ``make pnr L=matcher`` and
+``make equiv L=matcher``.
+
+.. table:: Matcher layout
+
+   ========================= ===========================================
+   Quantity                  Value
+   ========================= ===========================================
+   Cells                     47,141 after synthesis, 51,711 after layout
+   Area, utilization         8,081 µm², 43%
+   WC setup, hold slack      +77 ps, +66 ps
+   BC setup, hold slack      +387 ps, +15 ps
+   Routed nets               54,630 of 54,630
+   Router DRC violations     0
+   Equivalence with the RTL  Proved, 74 s
+   ========================= ===========================================
+
+Before repair, the synthesis of this layout missed the clock by 224 ps on
+36 endpoints. Of these, 35 start at the room inputs (``out_room``,
+``store_write_room``, ``ladder_write_room``) and reach the event hold
+register and the uncross registers through ``go``. A room input arrives at
+0.3 of the cycle under the port budget, while inside the lane it comes from
+the room flops of the bank queues and the event FIFO. The other runs from
+the STP mode of the aggressor to the sweep level. Repair in layout closed
+every one, and the worst WC setup endpoint of the routed layout is still
+``used[1]`` of the uncross.
+
 Verification
 ============
 
