@@ -1410,17 +1410,20 @@ input fails.
 
 As a control, a copy of the routed journal netlist with one AND cell
 changed to an OR cell was checked with the same job and was found not
-equivalent.
+equivalent. The same change in the routed matcher netlist was found not
+equivalent at ``ladder_row_read`` after 941 s, on a heavily loaded
+machine.
 
 The following table gives the result of ``make equiv``.
 
 .. table:: Equivalence of the routed layouts (``make equiv``)
 
-   ============ ================= ========== ======== =========
-   Layout       Top               Parameters Result   Time
-   ============ ================= ========== ======== =========
-   ``journal``  ``hsm_journal``   none       proved   33 s
-   ============ ================= ========== ======== =========
+   ============ ===================== ==================== ======== =========
+   Layout       Top                   Parameters           Result   Time
+   ============ ===================== ==================== ======== =========
+   ``journal``  ``hsm_journal``       none                 proved   33 s
+   ``matcher``  ``hsm_pnr_matcher``   ``LANE_SLOTS=4096``  proved   74 s
+   ============ ===================== ==================== ======== =========
 
 Mutants
 =======
