@@ -1014,11 +1014,12 @@ every flag change. The following table lists the tests.
                             slots, and a scan of two rows at 256 slots
    ======================== ====================================================
 
-Not Built
-=========
+Limits
+======
 
-The following features are not built yet.
-
-* The FOK pre-check with an STP mode walks records one every three cycles
-  and does not first check the level totals, so its first fill can come
-  later than the four-levels-per-cycle figure.
+An FOK order with an STP mode skips the level totals and goes straight to
+the walk of the resting records, one record every three cycles. The walk
+applies the same sums and the self-trade rule, so the outcome is the same
+as with the totals first, but its first fill or its cancel comes about
+three cycles per resting record in range after the command, instead of
+14 + k/4 cycles for k levels.
