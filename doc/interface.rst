@@ -791,7 +791,8 @@ reading LO latches HI. The following table gives the map.
    ======= =================== ====== ========== =========================================
    Offset  Name                Access Reset      Fields
    ======= =================== ====== ========== =========================================
-   0x000   ID                  RO     0x48534D45 Block identifier
+   0x000   ID                  RO     0x48530100 [31:16] block code 0x4853, [15:8] major
+                                                 version 1, [7:0] minor version 0
    0x004   CTRL                RW     0          [0] RUN
    0x008   STATUS              RO     ..         [0] IDLE, RUN low and every unit drained;
                                                  [1] JRN_ERROR; [2] JRN_IDLE, the journal
@@ -910,8 +911,7 @@ and PSTRB and PPROT have no effect on it.
    Write at 0x200 or above                               1
    Read, at any address                                  1
    INSTR_CMD write of 2, engine stopped                  2
-   INSTR_CMD read of 1, engine stopped                   2
-   INSTR_CMD read of 1, engine running                   2 or more
+   INSTR_CMD read of 1, engine stopped or running        2
    SESS_CMD write of 2                                   2 to 6
    SESS_CMD read of 1                                    4 to 8
    ===================================================== =============
@@ -926,13 +926,13 @@ waited three cycles, the port drops TREADY for one cycle, so the hold-off
 is at most 4 cycles, and at most 4 messages of the port pass ahead of the
 request. A disabled or idle port adds no hold-off.
 
-An INSTR_CMD command reaches the router's table RAM in the first cycle in
-which neither a message in the router's read stage nor the all-instruments
-walk still needs the RAM output. An INSTR_CMD write is refused unless the
-engine is stopped, so it always takes exactly 2 wait states. An INSTR_CMD
-read while messages flow is held off for as long as the router's pipeline
-is stalled by the lanes or the output merger, and has no upper bound under
-output backpressure.
+An INSTR_CMD command is granted the router's table RAM in the cycle in
+which its request is raised, ahead of every message and of the
+all-instruments walk. A message or walk step that needs the RAM in that
+cycle waits one cycle. An INSTR_CMD read therefore takes 2 wait states
+while messages flow, during a walk and under any backpressure on the
+report, market-data and journal channels. An INSTR_CMD write is refused
+unless the engine is stopped, so it also takes exactly 2 wait states.
 
 A SESS_CMD or INSTR_CMD write of 0 or 3 starts no table access and takes 0
 wait states, as does a refused INSTR_CMD write. The unit test ``csr_timing``
@@ -940,8 +940,9 @@ wait states, as does a refused INSTR_CMD write. The unit test ``csr_timing``
 against a table model with a known acknowledge delay. The top-level test
 ``top_apb_timing`` (``make test T=top_apb_timing``) counts the wait states
 on the APB pins of every register of the map and of both windows while
-stopped, and of SESS_CMD accesses to a port that takes messages at line
-rate, against the bounds above.
+stopped, of SESS_CMD accesses to a port that takes messages at line rate,
+and of INSTR_CMD reads while messages flow with the report and
+market-data channels held not ready, against the bounds above.
 
 Activity Enables
 ================

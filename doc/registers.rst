@@ -45,8 +45,21 @@ its progress.
 
 The register map, with offsets, fields, access and reset values, is given
 in the Hongshui-ME Interface specification, section "Registers", and in
-``sw/hsm_regs.h``. STATUS reads 1 once every unit reports idle after
-reset. NEXT_SEQ, JRN_COMMIT and JRN_STATUS show unit status and read 0
+``sw/hsm_regs.h``. ID holds a block code and a version of the register map,
+and the following table gives its fields.
+
+.. table:: ID fields
+
+   ======== ============= ======= ==============================================
+   Bits     Field         Value   Meaning
+   ======== ============= ======= ==============================================
+   31:16    block code    0x4853  Identifies the block
+   15:8     major         1       Major version of the register map
+   7:0      minor         0       Minor version of the register map
+   ======== ============= ======= ==============================================
+
+ID therefore reads 0x48530100 for version 1.0. STATUS reads 1 once every
+unit reports idle after reset. NEXT_SEQ, JRN_COMMIT and JRN_STATUS show unit status and read 0
 after reset because the units reset their own values. STATUS.JRN_IDLE is
 set while the journal holds no record, buffered or in flight.
 
@@ -146,7 +159,10 @@ acknowledges, and PREADY follows the acknowledge by one cycle. A table
 command therefore takes at least one wait state. The index and data
 registers are copied into the request as it is set, so the request fields
 keep their values between commands. Commands 0 and 3 complete at once and
-do nothing.
+do nothing. The router grants an instrument command its table RAM in the
+cycle of the request, so an instrument read takes the same wait states
+while messages flow as while the engine is stopped, whatever the
+backpressure on the outputs.
 
 An instrument write is refused unless the engine is stopped. A session
 write is allowed during traffic and takes effect at no defined sequence
