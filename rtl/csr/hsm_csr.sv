@@ -56,7 +56,11 @@ module hsm_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_INSTR_CMD = 12'h0B0;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTERS = 12'h100;
 
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4853_4D45;
+  // ID: block code, major and minor version of the register map
+  localparam logic [15:0] ID_BLOCK = 16'h4853;
+  localparam logic [7:0] ID_MAJOR = 8'd1;
+  localparam logic [7:0] ID_MINOR = 8'd0;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
   localparam logic [QTY_W-1:0] MAX_QUANTITY_RESET = 16'hFFFF;
   localparam int ACTIVITY_W = 3;
   localparam logic [ACTIVITY_W-1:0] ACTIVITY_RESET = 3'b111;

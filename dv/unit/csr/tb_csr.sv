@@ -83,8 +83,11 @@ module tb_csr
     regs.push_back(r);
   endfunction
 
+  // Block code 0x4853, version 1.0
+  localparam logic [31:0] ID_EXPECTED = {16'h4853, 8'd1, 8'd0};
+
   initial begin
-    add_reg("ID", 'h000, RO, 32'hFFFF_FFFF, 32'h4853_4D45);
+    add_reg("ID", 'h000, RO, 32'hFFFF_FFFF, ID_EXPECTED);
     add_reg("CTRL", 'h004, RW, 32'h1, 0);
     add_reg("STATUS", 'h008, RO, 32'h7, 0);
     add_reg("PORT_ENABLE", 'h00C, RW, 32'hFFFF, 0);
@@ -1177,7 +1180,7 @@ module tb_csr
       end
     end
     read_reg('h000, data);
-    if (data !== 32'h4853_4D45) fail("ID lost after the timing walk");
+    if (data !== ID_EXPECTED) fail("ID lost after the timing walk");
   endtask
 
   task automatic test_reset();
