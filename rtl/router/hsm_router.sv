@@ -69,6 +69,10 @@ module hsm_router
   logic         [        INSTR_W-1:0]      ram_addr;
   table_word_t                             ram_wdata;
   table_word_t                             ram_rdata;
+  table_word_t                             ram_word;
+  table_word_t                             word_q;
+  logic                                    word_wait;
+  logic                                    word_held;
 
   // Register window
   logic         [        INSTR_W-1:0]      table_addr;
@@ -77,7 +81,6 @@ module hsm_router
   logic                                    table_ack_q;
   logic                                    table_configured_q;
   logic         [                1:0]      table_phase_q;
-  logic                                    ram_hold;
   logic                                    wdata_configured;
   instr_entry_t                            wdata_entry;
 
@@ -156,7 +159,7 @@ module hsm_router
   logic         [         LANE_W-1:0]      walk_lane;
   logic                                    walk_active;
   logic                                    walk_read;
-  logic                                    walk_eval;
+  logic                                    walk_wait;
   logic                                    walk_advance;
   logic                                    walk_restart;
   logic         [        INSTR_W-1:0]      walk_ahead;
@@ -233,10 +236,9 @@ module hsm_router
   assign wdata_configured = instr_table.wdata[INSTR_ENTRY_W];
   assign wdata_entry = instr_table.wdata[INSTR_ENTRY_W-1:0];
 
-  // Read data stays on the RAM output until the next read, so the window
-  // waits while a stage still needs it.
-  assign ram_hold = (read_valid && read_used_ram && !read_advance) || walk_eval;
-  assign table_grant = instr_table.req && !table_ack_q && !ram_hold;
+  // The window always takes the RAM at once and a stalled user keeps a copy
+  // of its word, so a window read never waits on output backpressure.
+  assign table_grant = instr_table.req && !table_ack_q;
   assign table_write = table_grant && instr_table.write;
 
   assign ram_ce = table_grant || (head_pop && head_read) || walk_read || ref_write;
@@ -396,6 +398,28 @@ module hsm_router
     end
   end
 
+  // RAM word copy
+  // The read stage and the walk share one copy. They never wait on the RAM
+  // at the same time, because no message leaves the input FIFO while the
+  // walk message is in the pipeline.
+  assign word_wait = (read_valid && read_used_ram && !read_advance) || walk_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_held <= 1'b0;
+    end else if (word_wait || word_held) begin
+      word_held <= word_wait;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_wait && !word_held) begin
+      word_q <= ram_rdata;
+    end
+  end
+
+  assign ram_word = word_held ? word_q : ram_rdata;
+
   // ==========================================================================
   // Read stage
   // ==========================================================================
@@ -425,8 +449,8 @@ module hsm_router
   // The configured flag and phase are read here from the registered
   // instrument, not at the pop, to keep the 1,024-way selection off the
   // input FIFO path. Neither changes while a message that uses them waits in
-  // the read stage, because serial messages hold the pop and the window
-  // waits on ram_hold.
+  // the read stage, because serial messages hold the pop and the register
+  // block refuses window writes unless the engine is stopped.
 
   assign band_advance = band_valid && !issue_valid;
   assign band_free    = !band_valid || !issue_valid;
@@ -458,7 +482,7 @@ module hsm_router
 
   always_ff @(posedge clk) begin
     if (read_advance && read_used_ram) begin
-      band_word <= ram_rdata;
+      band_word <= ram_word;
     end
   end
 
@@ -690,11 +714,11 @@ module hsm_router
       .index_configured(look_usable),
       .index_phase     (look_phase),
       .read            (walk_read),
-      .eval            (walk_eval),
-      .rdata_lane      (ram_rdata.lane),
-      .rdata_local     (ram_rdata.local_index),
-      .rdata_base      (ram_rdata.base),
-      .rdata_ref       (ram_rdata.ref_price),
+      .wait_word       (walk_wait),
+      .rdata_lane      (ram_word.lane),
+      .rdata_local     (ram_word.local_index),
+      .rdata_base      (ram_word.base),
+      .rdata_ref       (ram_word.ref_price),
       .load_direct     (walk_load_direct),
       .load_lane       (walk_load_lane),
       .lane            (walk_lane),

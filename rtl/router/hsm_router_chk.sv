@@ -30,6 +30,8 @@ module hsm_router_chk
     input logic         [  INSTR_W-1:0] walk_ahead,
     input logic                         table_req,
     input logic                         table_ack,
+    input logic                         table_write,
+    input logic                         pipeline_busy,
     input logic                         router_idle
 );
 
@@ -73,6 +75,15 @@ module hsm_router_chk
   a_ack_with_req :
   assert property (@(posedge clk) disable iff (!rst_n) table_ack |-> table_req)
   else $error("table acknowledge without a request");
+
+  a_ack_next :
+  assert property (@(posedge clk) disable iff (!rst_n) table_req && !table_ack |=> table_ack)
+  else $error("table request not acknowledged in the next cycle");
+
+  // A stage that waits on the RAM word would take a write it never read
+  a_write_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) table_write |-> !pipeline_busy)
+  else $error("table write while a message is in the pipeline");
 
   // ==========================================================================
   // Drain order of loaded items

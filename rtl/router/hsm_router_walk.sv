@@ -23,7 +23,7 @@ module hsm_router_walk
     input  logic                          index_configured,
     input  logic      [              1:0] index_phase,
     output logic                          read,
-    output logic                          eval,
+    output logic                          wait_word,
     input  logic      [       LANE_W-1:0] rdata_lane,
     input  logic      [LOCAL_INSTR_W-1:0] rdata_local,
     input  logic      [      PRICE_W-1:0] rdata_base,
@@ -245,9 +245,8 @@ module hsm_router_walk
     end
   end
 
-  // The RAM word read for an evaluation is held by the state alone, which
-  // keeps the late active term out of the table window grant
-  assign eval = state == WALK_LANE_EVAL;
+  // The router keeps a copy of the RAM word while an evaluation waits
+  assign wait_word = (state == WALK_LANE_EVAL) && !(active && step);
 
   // Index moves, for the lookups that the router prepares a cycle ahead
   assign index_advance = !start && active && step;

@@ -1159,12 +1159,14 @@ module tb_csr
       timed_access(1'b1, 'h0B0, 32'd1, delay + 1);
     end
 
-    // An instrument write while running is refused at once, a read waits
-    min_delay = 2;
-    max_delay = 2;
+    // An instrument write while running is refused at once. A read while
+    // running takes 2 wait states, with the router acknowledging in the
+    // cycle after the request.
+    min_delay = 1;
+    max_delay = 1;
     timed_access(1'b1, 'h004, 32'd1, 0);
     timed_access(1'b1, 'h0B0, 32'd2, 0, 1'b1);
-    timed_access(1'b1, 'h0B0, 32'd1, 3);
+    repeat (8) timed_access(1'b1, 'h0B0, 32'd1, 2);
     timed_access(1'b1, 'h004, 32'd0, 0);
     min_delay = 0;
     max_delay = 7;

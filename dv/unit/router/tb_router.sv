@@ -77,6 +77,8 @@ module tb_router
   int    cycle;
   int    last_progress;
   int    table_reads;
+  int    reads_read_stalled;
+  int    reads_walk_stalled;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
@@ -817,6 +819,54 @@ module tb_router
     table_reads++;
   endtask
 
+  // Window read timed from its request. The router grants the window in
+  // the cycle of the request, so the acknowledge must come in the cycle
+  // after it, whatever the pipeline and the outputs are doing.
+  task automatic table_check_timed();
+    logic         [TABLE_DATA_W-1:0] rdata;
+    instr_entry_t                    entry;
+    int                              addr;
+    int                              waited;
+    logic                            read_stalled;
+    logic                            walk_stalled;
+
+    addr = configured_list[$urandom_range(0, configured_list.size()-1)];
+    @(negedge clk);
+    instr_table.req   = 1'b1;
+    instr_table.write = 1'b0;
+    instr_table.addr  = INSTR_W'(addr);
+    waited            = 0;
+    do begin
+      @(posedge clk);
+      if (waited == 0) begin
+        read_stalled = u_dut.read_valid && u_dut.read_used_ram && !u_dut.read_advance;
+        walk_stalled = u_dut.u_walk.state.name() == "WALK_LANE_EVAL";
+      end
+      waited++;
+    end while (!instr_table.ack && waited < 64);
+    rdata         = instr_table.rdata;
+    last_progress = cycle;
+    @(negedge clk);
+    instr_table.req = 1'b0;
+
+    if (waited != 2) begin
+      $error("window read of instrument %0d acknowledged %0d cycles after the request, expected 1",
+             addr, waited - 1);
+      errors++;
+    end
+    entry = rdata[INSTR_ENTRY_W-1:0];
+    if (rdata[INSTR_ENTRY_W] !== 1'b1 || entry.lane !== model_entry[addr].lane ||
+        entry.local_index !== model_entry[addr].local_index ||
+        entry.base !== model_entry[addr].base) begin
+      $error("instrument %0d read with stalled outputs %h, expected %h", addr, rdata, {
+             1'b1, model_entry[addr]});
+      errors++;
+    end
+    table_reads++;
+    if (read_stalled) reads_read_stalled++;
+    if (walk_stalled) reads_walk_stalled++;
+  endtask
+
   task automatic load_table(int count);
     int picked[int];
     configured_list.delete();
@@ -974,17 +1024,19 @@ module tb_router
   endtask
 
   initial begin
-    errors           = 0;
-    control_disabled = 0;
-    walk_changed     = 0;
-    walk_kept        = 0;
-    uncross_count    = 0;
-    cycle            = 0;
-    last_progress    = 0;
-    message_count    = 0;
-    last_tag         = 0;
-    next_seq         = 64'h0000_0001_0000_0000 + 64'($urandom);
-    model_configured = '0;
+    errors             = 0;
+    control_disabled   = 0;
+    walk_changed       = 0;
+    walk_kept          = 0;
+    uncross_count      = 0;
+    reads_read_stalled = 0;
+    reads_walk_stalled = 0;
+    cycle              = 0;
+    last_progress      = 0;
+    message_count      = 0;
+    last_tag           = 0;
+    next_seq           = 64'h0000_0001_0000_0000 + 64'($urandom);
+    model_configured   = '0;
     for (int i = 0; i < NUM_INSTRUMENTS; i++) model_entry[i] = '0;
     $display("tb_router: test %s, %0d lanes", test_name, NUM_LANES);
 
@@ -1028,6 +1080,48 @@ module tb_router
         send_walk(PHASE_CLOSED);
         send(20, 0, 5);
         wait_drained();
+        check_table();
+      end
+
+      "window_wait": begin
+        int spells[5];
+        spells          = '{0, 0, 0, 10, 50};
+        lane_enable     = 4'hF;
+        cfg.lane_enable = lane_enable;
+        load_table(300);
+        wait_drained();
+
+        // Traffic with the outputs held not ready for long spells
+        send(messages / 2, 0, 2);
+        while (send_queue.size() != 0) begin
+          ready_percent = spells[$urandom_range(0, 4)];
+          repeat ($urandom_range(0, 20)) @(negedge clk);
+          table_check_timed();
+        end
+        ready_percent = 70;
+        wait_drained();
+
+        // Walks to OPEN with the lanes stalled in their passes. A one-lane
+        // build evaluates fewer instruments a walk, so it takes more rounds.
+        for (int round = 0; round < 8 && (round < 3 || reads_walk_stalled < 40); round++) begin
+          send_walk(PHASE_PREOPEN);
+          send_walk(PHASE_OPEN);
+          send(20, 0, 0);
+          while (send_queue.size() != 0 || sequenced.valid || !cfg.router_idle) begin
+            ready_percent = spells[$urandom_range(0, 4)] / 2 + 1;
+            repeat ($urandom_range(0, 10)) @(negedge clk);
+            table_check_timed();
+          end
+          ready_percent = 70;
+          wait_drained();
+        end
+
+        $display("tb_router: %0d timed window reads, %0d on a stalled read stage, %0d on a walk evaluation",
+                 table_reads, reads_read_stalled, reads_walk_stalled);
+        if (reads_read_stalled < 20 || reads_walk_stalled < 20) begin
+          $error("too few window reads met a stalled read stage or a walk evaluation");
+          errors++;
+        end
         check_table();
       end
 
