@@ -59,9 +59,10 @@ and the following table gives its fields.
    ======== ============= ======= ==============================================
 
 ID therefore reads 0x48530100 for version 1.0. STATUS reads 1 once every
-unit reports idle after reset. NEXT_SEQ, JRN_COMMIT and JRN_STATUS show unit status and read 0
-after reset because the units reset their own values. STATUS.JRN_IDLE is
-set while the journal holds no record, buffered or in flight.
+unit reports idle after reset. NEXT_SEQ, JRN_COMMIT and JRN_STATUS show
+unit status and read 0 after reset because the units reset their own
+values. STATUS.JRN_IDLE is set while the journal holds no record, buffered
+or in flight.
 
 3 Settings
 ==========
@@ -285,11 +286,16 @@ tests.
                   in the first cycle after reset a setting read, a setting write, a
                   KILL_SESSION write or a port counter read, and a full read-back of
                   the reset values
+   csr_timing     Wait states of every register, unmapped access and table command
+                  against table models that acknowledge after 0 to 7 cycles, and
+                  INSTR_CMD while running against an acknowledge in the cycle after
+                  the request, as the router gives it
    ============== ==================================================================
 
 The tests ``csr_regs``, ``csr_regs_seed2``, ``csr_tables``, ``csr_counters``,
-``csr_counters_seed2``, ``csr_reset``, ``csr_regs_one_lane`` and
-``csr_counters_one_lane`` pass (``make test T='csr_*'``). Every transfer
+``csr_counters_seed2``, ``csr_reset``, ``csr_regs_one_lane``,
+``csr_counters_one_lane``, ``csr_timing`` and ``csr_timing_one_lane`` pass
+(``make test T='csr_*'``). ID is expected from its fields in section 2. Every transfer
 takes the wait states given in section 1 exactly. The counter preload writes
 the counter flops from the testbench, because a real wrap takes 2^32
 events. No committed test changes an enable at the top level. A hand run

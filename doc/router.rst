@@ -276,9 +276,10 @@ and 4 a lane, with every output ready.
 ==============
 
 The register block reaches the table through ``instr_table``. A request
-gets the RAM in the first cycle that no pipeline stage still needs the read
-data of the RAM, ahead of the pipeline, and ``ack`` follows one cycle
-later. A read returns ``{configured, phase, ref_price, base, local_index,
+gets the RAM in the cycle in which it is raised, ahead of the pipeline and
+the walk, and ``ack`` follows one cycle later, whatever the outputs do. A
+message pop, a walk read or a reference write that wants the RAM in that
+cycle waits one cycle. A read returns ``{configured, phase, ref_price, base, local_index,
 lane}``. The configured flag and phase of the window address are followed
 in registers every cycle, not taken on the grant, so that the grant stays
 out of the 1,024-way selection. The address is held while the request is
@@ -288,6 +289,15 @@ lane is below NUM_LANES, with the local index, the instrument and the base,
 one cycle after the RAM write. Each lane has its own register for these
 fields, which changes only with a write to that lane. The register block allows writes only while
 the engine is stopped, so a write never meets a message in flight.
+
+The read stage and the walk may find their outputs full after their RAM
+word has arrived. In the first cycle of such a wait the word is taken into
+a register of its own (``word_q``), and the stage uses that copy until it
+moves on, so a window read may replace the RAM output in the meantime.
+Without the copy the window had to wait for the stage, which under output
+backpressure had no bound. The read stage and the walk share the register,
+because no message leaves the input FIFO while a walk is in the pipeline,
+so they never wait on the RAM together.
 
 ``router_idle`` is high when the input FIFO, every stage and every output
 register are empty.
@@ -306,8 +316,10 @@ stability, items loaded in drain order with each source closed before the
 next one starts, one order entry per message in release order and a closed
 source for every entry. The testbench checks the drain order as the issue
 stage loads each item, because transfers of different sources may pass one
-another at the ports. The following table
-gives the tests.
+another at the ports. The checker also asserts that every window request
+is acknowledged in the cycle after it is raised and that a window write
+never meets a message in the pipeline. The following table gives the
+tests.
 
 .. table:: Router tests
 
@@ -332,12 +344,23 @@ gives the tests.
                          reset
    router_rate           Release-to-output latency and the sustained rate of adds, cancels
                          and replaces
-   router_one_lane       The random, walk, reset and phase_disabled tests with NUM_LANES 1
-                         and LANE_INSTRUMENTS 64
+   router_window_wait    Window reads timed from the request during traffic whose outputs
+                         are held not ready for long spells, and during walks to OPEN with
+                         at most 26% ready, at least 20 of them on a stalled read stage and
+                         20 on a walk evaluation. Every acknowledge must come in the cycle
+                         after the request, and the static fields are compared with the
+                         model
+   router_one_lane       The random, walk, reset, phase_disabled and window_wait tests with
+                         NUM_LANES 1 and LANE_INSTRUMENTS 64
    ===================== ====================================================================
 
-All tests pass on seeds 1 to 4. The rate test measures 5 cycles of latency
-and 1,999 messages in 3,994 cycles.
+Every test of the table passes in ``make test T='router_*'``, which runs
+16 tests on seeds 1 and 2. The rate test measures 5 cycles of latency and
+1,999 messages in 3,994 cycles. The window test on seed 1 made 7,005 timed
+reads, 615 of them on a stalled read stage and 506 on a walk evaluation,
+and every one was acknowledged in the cycle after its request. The same
+test fails on the router without the word copy, whose window waited 2 or
+more cycles for a stalled stage.
 
 10 Timing
 =========
