@@ -998,6 +998,15 @@ one resource.
    APB session-table write and traffic of    Takes effect at no defined sequence number. In-band
    that session                              messages are the replay-safe path.
    APB instrument-table write                Allowed only while stopped, so never meets traffic.
+   APB instrument-table read and a phase or  The read returns the entry as the router's table
+   reference change                          holds it in the cycle of the grant. A change for one
+                                             instrument is written when the router issues the
+                                             message. An all-instruments walk writes every phase
+                                             it moves in one cycle after its last lane command,
+                                             so a read during the walk returns the old phase,
+                                             even after that instrument's PHASE update has left.
+                                             A read never returns an older value than an earlier
+                                             read of the same entry.
    Kill and the session's own messages       Messages accepted by the port before the kill are
                                              sequenced before it and processed, and later ones are
                                              rejected with SESSION_KILLED.
