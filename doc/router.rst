@@ -367,7 +367,7 @@ more cycles for a stalled stage.
 
 The router meets 600 MHz at the slow corner before layout in ``make
 synth``, which builds it alone at full size with 30 percent of the period
-for each port (README, Synthesis). Five choices keep its paths inside one
+for each port (README, Synthesis). Six choices keep its paths inside one
 cycle.
 
 * The band check has no carry chain (section 4).
@@ -383,19 +383,33 @@ cycle.
   registers, and the walk holds the index plus one in a register (sections
   7 and 8).
 * The usable flag of an entry is formed from flops alone.
+* The window grant is formed from the request and the acknowledge flop
+  alone. The stall of the read stage or the walk only loads the RAM word
+  copy (section 8).
 
 The following table gives the router alone at full size, built with the
-command of ``make synth``. Slack is before repair, and the estimate is the
-synthesis estimate of the layout.
+command of ``make synth SYNTH_UNITS='hsm_router:1'`` on the router with the
+RAM word copy. Slack is before repair, and the estimate is the synthesis
+estimate of the layout.
 
 .. table:: Router synthesis at full size
 
    ======= ====== ========== ============= ===========================================
    Cells   Flops  Slack (ps) Estimate (ps) Latest path in the estimate
    ======= ====== ========== ============= ===========================================
-   71,064  14,877 +162       +36           Table lane of the issue stage to the lane
-                                           command queues
+   69,557  15,184 +101       +11           LANE_ENABLE register of the router to the
+                                           usable lookahead of the walk
    ======= ====== ========== ============= ===========================================
+
+The worst path before repair runs from the window address port, which
+starts at 500 ps under the port budgets, through the 1,024-way phase
+selection into ``table_phase_q``. The next runs from the issue stage
+through the wait of the walk into the load enable of ``word_q`` (+107 ps).
+Before the copy was added the same command gave 71,064 cells, 14,877
+flops, +162 ps before repair and +36 ps in the estimate. Synthesis sizes
+for the time that is left, so these slacks move by some tens of
+picoseconds between runs. The figures below predate the copy and were not
+measured again.
 
 The lane flops add 2,048 flops to the table. In the whole engine at the
 one-lane size, as the synthesis step of ``make pnr`` builds it, the worst
