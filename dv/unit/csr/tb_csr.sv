@@ -83,8 +83,11 @@ module tb_csr
     regs.push_back(r);
   endfunction
 
+  // Block code 0x4853, version 1.0
+  localparam logic [31:0] ID_EXPECTED = {16'h4853, 8'd1, 8'd0};
+
   initial begin
-    add_reg("ID", 'h000, RO, 32'hFFFF_FFFF, 32'h4853_4D45);
+    add_reg("ID", 'h000, RO, 32'hFFFF_FFFF, ID_EXPECTED);
     add_reg("CTRL", 'h004, RW, 32'h1, 0);
     add_reg("STATUS", 'h008, RO, 32'h7, 0);
     add_reg("PORT_ENABLE", 'h00C, RW, 32'hFFFF, 0);
@@ -1156,12 +1159,14 @@ module tb_csr
       timed_access(1'b1, 'h0B0, 32'd1, delay + 1);
     end
 
-    // An instrument write while running is refused at once, a read waits
-    min_delay = 2;
-    max_delay = 2;
+    // An instrument write while running is refused at once. A read while
+    // running takes 2 wait states, with the router acknowledging in the
+    // cycle after the request.
+    min_delay = 1;
+    max_delay = 1;
     timed_access(1'b1, 'h004, 32'd1, 0);
     timed_access(1'b1, 'h0B0, 32'd2, 0, 1'b1);
-    timed_access(1'b1, 'h0B0, 32'd1, 3);
+    repeat (8) timed_access(1'b1, 'h0B0, 32'd1, 2);
     timed_access(1'b1, 'h004, 32'd0, 0);
     min_delay = 0;
     max_delay = 7;
@@ -1177,7 +1182,7 @@ module tb_csr
       end
     end
     read_reg('h000, data);
-    if (data !== 32'h4853_4D45) fail("ID lost after the timing walk");
+    if (data !== ID_EXPECTED) fail("ID lost after the timing walk");
   endtask
 
   task automatic test_reset();
