@@ -626,8 +626,10 @@ bind hsm_matcher hsm_hold_chk #(
 // Waived buses
 // ============================================================================
 
-// The buses below change while their valid is low and carry no checker,
-// because a hold register on them would cost more than the toggles it saves.
+// The buses below change while their valid is low and carry no valid-based
+// checker, because a hold register on them would cost more than the toggles
+// it saves. Each must still hold while its unit is idle, which the idle
+// checkers at the end of this file check.
 
 // Lane book requests
 // Every request of the store and ladder ports of hsm_lane. Inside
@@ -685,3 +687,160 @@ bind hsm_matcher hsm_hold_chk #(
 // and the sweep aggressor fields are the matcher aggressor registers. They
 // change once per command taken, whatever the engine. A copy per engine
 // costs their full width for at most one change a command.
+
+// ============================================================================
+// Idle hold of the waived buses
+// ============================================================================
+
+// Lane idle terms
+// A lane is idle when no command is offered or queued, the command engine,
+// the sweep, cancel and uncross engines and the trailing stage are idle, no
+// table write is under way, and the book has no posted write, pending flag
+// or bit change and no free-queue move left. The first state of every
+// engine is its idle state.
+`define HSM_LANE_IDLE                                                              \
+  (!cmd.valid && !in_valid && !cmd.cfg_write && (u_matcher.u_command.state == '0)  \
+   && !u_matcher.post_valid && !u_matcher.end_pending && !u_matcher.hold_valid     \
+   && (u_matcher.u_sweep.state == '0) && (u_matcher.u_cancel.state == '0)          \
+   && (u_matcher.u_uncross.state == hsm_uncross_pkg::S_IDLE)                       \
+   && u_matcher.u_uncross.gather_idle && !u_matcher.u_uncross.search_busy          \
+   && (u_store.g_banks[0].u_bank.count == '0) && (u_store.g_banks[1].u_bank.count == '0) \
+   && (u_store.g_banks[2].u_bank.count == '0) && (u_store.g_banks[3].u_bank.count == '0) \
+   && (u_ladder.g_banks[0].u_bank.count == '0) && (u_ladder.g_banks[1].u_bank.count == '0) \
+   && (u_ladder.g_banks[2].u_bank.count == '0) && (u_ladder.g_banks[3].u_bank.count == '0) \
+   && !u_store.pend_set && !u_store.pend_clear && !u_ladder.pend_valid             \
+   && !u_store.u_free.refill && !u_store.u_free.refill_pending                     \
+   && !u_store.u_free.spill && !u_store.u_free.transfer)
+
+// Every request field of a store or ladder port
+`define HSM_STORE_REQUEST(port)                                                    \
+  {port.read, port.read_slot, port.flag_read, port.flag_slot, port.write,          \
+   port.write_slot, port.write_mask, port.write_record, port.valid_set,            \
+   port.valid_set_slot, port.valid_clear, port.valid_clear_slot, port.alloc_take,  \
+   port.free_push, port.free_entry, port.scan_read, port.scan_row, port.quad_read, \
+   port.quad_base, port.quad_mask, port.transient_take}
+
+`define HSM_STORE_REQUEST_W                                                        \
+  (10 + 7 * hsm_pkg::SLOT_W + hsm_lane_pkg::REC_SLICES + $bits(hsm_lane_pkg::record_t) \
+   + $bits(hsm_lane_pkg::free_entry_t) - hsm_lane_pkg::SCAN_BITS_W + 4)
+
+`define HSM_LADDER_REQUEST(port)                                                   \
+  {port.read, port.read_occupied, port.read_instr, port.read_side, port.read_level, \
+   port.write, port.write_instr, port.write_side, port.write_level,                \
+   port.write_entry, port.quad_read, port.quad_mask, port.quad_instr,              \
+   port.quad_side, port.quad_level[0], port.quad_level[1], port.quad_level[2],     \
+   port.quad_level[3], port.row_read, port.row_instr, port.row_side,               \
+   port.row_level, port.bit_write, port.bit_value, port.bit_instr, port.bit_side,  \
+   port.bit_level, port.best_instr, port.best_write, port.best_write_instr,        \
+   port.best_write_side, port.best_write_value, port.table_read, port.table_instr}
+
+`define HSM_LADDER_REQUEST_W                                                       \
+  (15 + 8 * hsm_pkg::LOCAL_INSTR_W + 8 * hsm_pkg::LEVEL_W + 4                      \
+   + $bits(hsm_lane_pkg::level_t) + $bits(hsm_lane_pkg::best_t))
+
+// The lane clock stops while the lane is disabled, so the lane checkers run
+// on the engine clock, to count and compare the cycles of a stopped lane too.
+`define HSM_LANE_IDLE_CHK(name, width, bus)                                        \
+  bind hsm_lane hsm_idle_chk #(                                                    \
+      .WIDTH(width)                                                                \
+  ) name (                                                                         \
+      .clk  (hsm_top.clk),                                                         \
+      .rst_n(rst_n),                                                               \
+      .idle (`HSM_LANE_IDLE),                                                      \
+      .data (bus)                                                                  \
+  );
+
+// Lane book requests and results
+`HSM_LANE_IDLE_CHK(u_idle_store_request, `HSM_STORE_REQUEST_W, `HSM_STORE_REQUEST(store))
+`HSM_LANE_IDLE_CHK(u_idle_ladder_request, `HSM_LADDER_REQUEST_W, `HSM_LADDER_REQUEST(ladder))
+`HSM_LANE_IDLE_CHK(u_idle_own_store, `HSM_STORE_REQUEST_W, `HSM_STORE_REQUEST(u_matcher.own_store))
+`HSM_LANE_IDLE_CHK(u_idle_own_ladder, `HSM_LADDER_REQUEST_W, `HSM_LADDER_REQUEST(u_matcher.own_ladder))
+`HSM_LANE_IDLE_CHK(u_idle_cancel_store, `HSM_STORE_REQUEST_W, `HSM_STORE_REQUEST(u_matcher.cancel_store))
+`HSM_LANE_IDLE_CHK(u_idle_cancel_ladder, `HSM_LADDER_REQUEST_W, `HSM_LADDER_REQUEST(u_matcher.cancel_ladder))
+`HSM_LANE_IDLE_CHK(u_idle_sweep_store, `HSM_STORE_REQUEST_W, `HSM_STORE_REQUEST(u_matcher.sweep_store))
+`HSM_LANE_IDLE_CHK(u_idle_sweep_ladder, `HSM_LADDER_REQUEST_W, `HSM_LADDER_REQUEST(u_matcher.sweep_ladder))
+`HSM_LANE_IDLE_CHK(u_idle_uncross_store, `HSM_STORE_REQUEST_W, `HSM_STORE_REQUEST(u_matcher.uncross_store))
+`HSM_LANE_IDLE_CHK(u_idle_uncross_ladder, `HSM_LADDER_REQUEST_W, `HSM_LADDER_REQUEST(u_matcher.uncross_ladder))
+
+`HSM_LANE_IDLE_CHK(u_idle_store_result, 5 * $bits(hsm_lane_pkg::record_t),
+                   ({store.read_record, store.quad_records[0], store.quad_records[1],
+                     store.quad_records[2], store.quad_records[3]}))
+`HSM_LANE_IDLE_CHK(u_idle_ladder_result, 5 * $bits(hsm_lane_pkg::level_t),
+                   ({ladder.read_entry, ladder.quad_entries[0], ladder.quad_entries[1],
+                     ladder.quad_entries[2], ladder.quad_entries[3]}))
+
+// Engine outputs
+`HSM_LANE_IDLE_CHK(u_idle_cancel_event, hsm_pkg::EVENT_W, u_matcher.cancel.evt)
+`HSM_LANE_IDLE_CHK(u_idle_cancel_trail, $bits(hsm_lane_pkg::trail_t), u_matcher.cancel.trail)
+`HSM_LANE_IDLE_CHK(u_idle_cancel_move,
+                   hsm_pkg::SESSION_W + hsm_pkg::FIRM_W + 1 + hsm_pkg::QTY_W + hsm_pkg::LOCAL_INSTR_W + hsm_pkg::GEN_W,
+                   ({u_matcher.cancel.move_session, u_matcher.cancel.move_firm,
+                     u_matcher.cancel.move_side, u_matcher.cancel.move_display,
+                     u_matcher.cancel.move_instr, u_matcher.cancel.move_gen}))
+`HSM_LANE_IDLE_CHK(u_idle_out_event, hsm_pkg::EVENT_W, out_evt)
+`HSM_LANE_IDLE_CHK(u_idle_sweep_event, hsm_pkg::EVENT_W, u_matcher.sweep.evt)
+`HSM_LANE_IDLE_CHK(u_idle_uncross_event, hsm_pkg::EVENT_W, u_matcher.uncross.evt)
+
+// Command views
+`HSM_LANE_IDLE_CHK(u_idle_cancel_command, hsm_pkg::LANE_CMD_W, u_matcher.cancel.cmd)
+`HSM_LANE_IDLE_CHK(u_idle_uncross_command, hsm_pkg::LANE_CMD_W, u_matcher.uncross.cmd)
+`HSM_LANE_IDLE_CHK(u_idle_sweep_aggressor,
+                   1 + hsm_pkg::LOCAL_INSTR_W + 1 + 2 * hsm_pkg::LEVEL_W + hsm_pkg::QTY_W + 2
+                   + hsm_pkg::FIRM_W + hsm_pkg::SESSION_W + $bits(hsm_pkg::order_id_t)
+                   + hsm_pkg::CLIENT_ID_W + hsm_pkg::INSTR_W + hsm_pkg::PRICE_W,
+                   ({u_matcher.sweep.fok, u_matcher.sweep.instr, u_matcher.sweep.side,
+                     u_matcher.sweep.limit, u_matcher.sweep.first_level, u_matcher.sweep.quantity,
+                     u_matcher.sweep.stp, u_matcher.sweep.firm, u_matcher.sweep.session,
+                     u_matcher.sweep.order_id, u_matcher.sweep.client_id,
+                     u_matcher.sweep.instrument, u_matcher.sweep.base}))
+
+// Session read entry
+// A port's session window is idle while no request waits and no access is
+// under way.
+bind hsm_ingress hsm_idle_chk #(
+    .WIDTH(CONFIG_W)
+) u_idle_session_entry (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .idle (!session_table.req && !csr_busy),
+    .data (session_table.rdata[CONFIG_W-1:0])
+);
+
+// Session request fan-out
+// One register drives every port, so the window is idle only while no
+// port has a request.
+`define HSM_SESSION_VIEW_IDLE_CHK(port)                                            \
+  bind hsm_csr_tables hsm_idle_chk #(                                              \
+      .WIDTH(1 + hsm_pkg::LOCAL_SESSION_W + SESS_TABLE_W)                          \
+  ) u_idle_session_request_``port (                                                \
+      .clk  (clk),                                                                 \
+      .rst_n(rst_n),                                                               \
+      .idle (!sess_req_q),                                                         \
+      .data ({session_tables[port].write, session_tables[port].addr,               \
+              session_tables[port].wdata})                                         \
+  );
+
+`HSM_SESSION_VIEW_IDLE_CHK(0)
+`HSM_SESSION_VIEW_IDLE_CHK(1)
+`HSM_SESSION_VIEW_IDLE_CHK(2)
+`HSM_SESSION_VIEW_IDLE_CHK(3)
+`HSM_SESSION_VIEW_IDLE_CHK(4)
+`HSM_SESSION_VIEW_IDLE_CHK(5)
+`HSM_SESSION_VIEW_IDLE_CHK(6)
+`HSM_SESSION_VIEW_IDLE_CHK(7)
+`HSM_SESSION_VIEW_IDLE_CHK(8)
+`HSM_SESSION_VIEW_IDLE_CHK(9)
+`HSM_SESSION_VIEW_IDLE_CHK(10)
+`HSM_SESSION_VIEW_IDLE_CHK(11)
+`HSM_SESSION_VIEW_IDLE_CHK(12)
+`HSM_SESSION_VIEW_IDLE_CHK(13)
+`HSM_SESSION_VIEW_IDLE_CHK(14)
+`HSM_SESSION_VIEW_IDLE_CHK(15)
+
+`undef HSM_LANE_IDLE
+`undef HSM_STORE_REQUEST
+`undef HSM_STORE_REQUEST_W
+`undef HSM_LADDER_REQUEST
+`undef HSM_LADDER_REQUEST_W
+`undef HSM_LANE_IDLE_CHK
+`undef HSM_SESSION_VIEW_IDLE_CHK
