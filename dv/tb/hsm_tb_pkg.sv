@@ -17,5 +17,6 @@ package hsm_tb_pkg;
   `include "hsm_tb_tests_corner.svh"
   `include "hsm_tb_tests_figures.svh"
   `include "hsm_tb_tests_timing.svh"
+  `include "hsm_tb_tests_idle.svh"
 
 endpackage
