@@ -246,10 +246,14 @@ bind hsm_ingress hsm_hold_chk #(
 // Router to lane and lane to merger
 // ============================================================================
 
+// The command and table copy inputs are checked on the engine clock, because
+// the lane clock stops while the lane is disabled and the router drives them
+// in every cycle.
+
 bind hsm_lane hsm_hold_chk #(
     .WIDTH(hsm_pkg::LANE_CMD_W)
 ) u_hold_cmd (
-    .clk  (clk),
+    .clk  (hsm_top.clk),
     .rst_n(rst_n),
     .valid(cmd.valid),
     .data (cmd.cmd)
@@ -258,7 +262,7 @@ bind hsm_lane hsm_hold_chk #(
 bind hsm_lane hsm_hold_chk #(
     .WIDTH(hsm_pkg::LOCAL_INSTR_W + hsm_pkg::INSTR_W + hsm_pkg::PRICE_W)
 ) u_hold_cfg (
-    .clk  (clk),
+    .clk  (hsm_top.clk),
     .rst_n(rst_n),
     .valid(cmd.cfg_write),
     .data ({cmd.cfg_local, cmd.cfg_instrument, cmd.cfg_base})
