@@ -274,6 +274,9 @@ the list and is tracked as a known issue.
    top_apb_timing               Register access timing, every      wait states per register group,   pass
                                 register group and both table      session hold-off under line rate
                                 windows, session hold-off bound
+   top_idle_lane_disabled       Invalid buses hold, a lane         idle cycles of every waived bus   pass
+                                disabled by LANE_ENABLE beside     of the disabled lane
+                                three working lanes
    ============================ ================================== ================================= =================
 
 The port disable and re-enable rule is tested only at unit level
@@ -489,6 +492,91 @@ and a mux on the output data) would save one change per enable clear, so
 the port check skips the cycles in which a beat waits behind a closed
 enable (``top_activity_stall`` reaches them). The order entry ports and the
 journal B channel are driven by the testbench and are not checked.
+
+The router's command and table copy inputs of each lane are checked on the
+engine clock rather than on the lane clock, so the cycles in which the clock
+of a disabled lane is stopped are checked too.
+
+Idle hold of the waived buses
+-----------------------------
+
+The waivers above rest on the claim that each waived bus changes only while
+its unit works. The bound checker ``hsm_idle_chk`` checks that claim. It
+takes the bus and an idle term of its unit, and its assertion
+``a_idle_hold`` states that in every idle cycle that follows an idle cycle
+the bus equals its value of the cycle before, by case equality. The first
+idle cycle is not compared, because the result of a RAM read made in the
+last busy cycle arrives in it. Each checker counts the cycles it compared in
+``hsm_hold_stats_pkg``. The lane checkers run on the engine clock, because
+the lane clock stops while the lane is disabled. The binds are at the end of
+``rtl/top/hsm_hold_bind.sv`` and run in every top-level test.
+
+The idle term of each unit is taken from its RTL. The following table gives
+the terms.
+
+.. table:: Idle terms of the units with waived buses
+
+   ======================= ================================== ==========================================
+   Unit                    Buses checked                      Idle while
+   ======================= ================================== ==========================================
+   Lane, each one          Store and ladder requests at the   No command is offered (``cmd.valid``) or
+                           lane ports and at the own, cancel, queued (``in_valid``) and no table write
+                           sweep and uncross ports, store and is requested (``cfg_write``). The command,
+                           ladder results, ``cancel.evt``,    sweep, cancel and uncross engines are in
+                           ``cancel.trail``,                  their idle states, the level gather and
+                           ``cancel.move_*``, ``out_evt``,    the price search are idle, and no trailing
+                           ``sweep.evt``, ``uncross.evt``,    stage, held event or pending end is left.
+                           ``cancel.cmd``, ``uncross.cmd``    No store or ladder bank holds a posted
+                           and the sweep aggressor fields     write, no flag or bit change is pending
+                           (21 checkers)                      and the free queue moves no group.
+   Ingress port            Session read entry (1 checker a    No session request waits (``req``) and no
+                           port)                              access is under way (``csr_busy``).
+   Register block          Session request fields at each     No session request of any port is open
+                           of the 16 ports (16 checkers)      (``sess_req_q``), because one register
+                                                              drives every port.
+   ======================= ================================== ==========================================
+
+LANE_ENABLE is not a term of its own. A disabled lane is offered no command
+and its clock stops, so its idle term holds in every cycle except those of
+a table write to one of its instruments.
+
+Two tests require a compared cycle on their checkers, and fail if a checker
+they name has none or if none is bound. ``top_activity_heartbeats`` names
+every checker of the engine, with heartbeats on every port and one lane.
+``top_idle_lane_disabled`` runs 2,000 random messages with backpressure on
+four lanes. LANE_ENABLE clears lane 2, and the 48 instruments that the
+traffic names are on lanes 0, 1 and 3. The 16 instruments of lane 2 get only
+adds that the router rejects (LANE_DISABLED). The model checks every output,
+and the test names the checkers of lane 2. Both counts cover the whole run,
+configuration included. The netlist run of the heartbeat test
+(``make activity``) has no bound checkers and prints that the idle hold was
+not checked. The following table gives the results of ``make test``.
+
+.. table:: Idle hold results (``make test``)
+
+   ========================= ======================== ====================== ========
+   Test                      Checkers named           Fewest cycles compared Result
+   ========================= ======================== ====================== ========
+   top_activity_heartbeats   53 (21 lane, 16 ingress, 3,650                  pass
+                             16 register block)
+   top_idle_lane_disabled    21 on lane 2 (disabled)  12,745                 pass
+   ========================= ======================== ====================== ========
+
+In ``top_idle_lane_disabled`` the enabled lanes compared at least 7,161
+cycles a checker between messages, with no change either. No waived bus
+changed in an idle cycle, so no hold register was added and the flop costs
+of the waiver table stand.
+
+A toggling flop placed on a scratch copy into the default value of
+``cancel.evt`` made both tests fail at ``u_idle_cancel_event`` of lane 0. In
+the disabled-lane test the checker of lane 2 also failed, right after the
+table writes to its instruments, whose cycle and the one after it are
+clocked. With the clock gate of every lane also held open, the checker of
+lane 2 failed in 25,488 cycles. Neither copy was committed.
+
+The idle terms read the state of the unit, so a fault that holds a unit
+busy also hides its buses from the check. The count requirement catches
+such a fault only where it holds the unit busy for the whole test.
 
 Coverage
 ========
