@@ -567,6 +567,11 @@ cycles a checker between messages, with no change either. No waived bus
 changed in an idle cycle, so no hold register was added and the flop costs
 of the waiver table stand.
 
+The book terms (posted writes, pending flag and bit changes, free-queue
+moves) were also left out of the lane term on a scratch copy, and
+``top_idle_lane_disabled`` still passed, so in that test the book had
+finished its writes whenever the engines were idle.
+
 A toggling flop placed on a scratch copy into the default value of
 ``cancel.evt`` made both tests fail at ``u_idle_cancel_event`` of lane 0. In
 the disabled-lane test the checker of lane 2 also failed, right after the
