@@ -563,7 +563,8 @@ not checked. The following table gives the results of ``make test``.
    ========================= ======================== ====================== ========
 
 In ``top_idle_lane_disabled`` the enabled lanes compared at least 7,161
-cycles a checker between messages, with no change either. No waived bus
+cycles a checker between messages, with no change either. The checkers also
+ran in every other top-level test of ``make test``, and none of them failed. No waived bus
 changed in an idle cycle, so no hold register was added and the flop costs
 of the waiver table stand.
 
