@@ -519,7 +519,7 @@ the terms.
    ======================= ================================== ==========================================
    Unit                    Buses checked                      Idle while
    ======================= ================================== ==========================================
-   Lane, each one          Store and ladder requests at the   No command is offered (``cmd.valid``) or
+   Each lane               Store and ladder requests at the   No command is offered (``cmd.valid``) or
                            lane ports and at the own, cancel, queued (``in_valid``) and no table write
                            sweep and uncross ports, store and is requested (``cfg_write``). The command,
                            ladder results, ``cancel.evt``,    sweep, cancel and uncross engines are in
@@ -564,9 +564,9 @@ not checked. The following table gives the results of ``make test``.
 
 In ``top_idle_lane_disabled`` the enabled lanes compared at least 7,161
 cycles a checker between messages, with no change either. The checkers also
-ran in every other top-level test of ``make test``, and none of them failed. No waived bus
-changed in an idle cycle, so no hold register was added and the flop costs
-of the waiver table stand.
+ran in every other top-level test of ``make test``, and none of them failed.
+No waived bus changed in an idle cycle, so no hold register was added and
+the flop costs of the waiver table stand.
 
 The book terms (posted writes, pending flag and bit changes, free-queue
 moves) were also left out of the lane term on a scratch copy, and
