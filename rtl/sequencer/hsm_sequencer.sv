@@ -246,8 +246,20 @@ module hsm_sequencer
     end
   end
 
-  // The per-head flags and the matrix share one enable, any head visible,
-  // so that they rest together behind one clock gate while no head waits
+  // Each matrix bit holds unless both of its heads are valid, so synthesis
+  // builds one enable a bit and leaves it without a gate. One gate on
+  // |head_valid, open in reset, is placed here for all of them.
+  logic compare_load;
+  logic compare_clk;
+
+  assign compare_load = |head_valid || !rst_n;
+
+  hsm_clock_gate u_compare_gate (
+      .clk      (clk),
+      .enable   (compare_load),
+      .gated_clk(compare_clk)
+  );
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_row
 
     logic time_next;
@@ -283,7 +295,7 @@ module hsm_sequencer
         assign low       = head[p].key_ts[PORT_W-1:0];
         assign pair_less = order[1] || (order[0] && (PORT_W'(p) - low) < (PORT_W'(q) - low));
 
-        always_ff @(posedge clk) begin
+        always_ff @(posedge compare_clk) begin
           if (!rst_n) begin
             less_q[p][q] <= 1'b0;
           end else if (|head_valid) begin
