@@ -17,6 +17,7 @@ import fnmatch
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -63,6 +64,23 @@ def describe(path):
     return engine, mode, depth
 
 
+def end_session(session):
+    """Kill every process of a session. sby puts each engine in a process
+    group of its own, so a group kill would leave the solvers running."""
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[3]) == session:
+            try:
+                os.kill(int(entry.name), signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+
 def run_proof(path, build, timeout):
     name = path.stem
     work = build / name
@@ -71,16 +89,21 @@ def run_proof(path, build, timeout):
     log = build / f"{name}.log"
     start = time.monotonic()
     with open(log, "w") as output:
+        # sby runs in a session of its own, so that a time-out also ends the
+        # solvers it started, which would otherwise run on without a parent
+        process = subprocess.Popen(["sby", "-f", "-d", str(work), str(path.relative_to(ROOT))],
+                                   cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
+                                   env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
         try:
-            subprocess.run(["sby", "-f", "-d", str(work), str(path.relative_to(ROOT))],
-                           cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
-                           timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
+            process.wait(timeout=timeout)
             status_file = work / "status"
             if status_file.exists() and status_file.read_text().split():
                 result = status_file.read_text().split()[0]
             else:
                 result = "NO_STATUS"
         except subprocess.TimeoutExpired:
+            end_session(process.pid)
+            process.wait()
             result = "TIMEOUT"
     return name, result, time.monotonic() - start
 
