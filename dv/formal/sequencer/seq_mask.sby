@@ -14,12 +14,8 @@ smtbmc yices
 [script]
 read_slang --top seq_mask_top hsm_pkg.sv hsm_port_if.sv hsm_seq_if.sv hsm_cfg_if.sv hsm_stat_if.sv hsm_clock_gate.sv hsm_seq_horizon.sv hsm_sequencer.sv seq_mask_check.sv seq_mask_bind.sv seq_mask_top.sv
 prep -top seq_mask_top
-# The compare matrix takes the engine clock in place of its gated clock,
-# because the engines take one clock. Each of its flops keeps the enable
-# |head_valid, which the gate enable covers.
-delete w:*compare_clk %ci1:+[Y] c:* %i
-connect -set u_sequencer.compare_clk clk
-opt_clean
+# The compare matrix and its clock gate reach no assertion of this proof,
+# so prep removes them.
 
 [files]
 rtl/pkg/hsm_pkg.sv
