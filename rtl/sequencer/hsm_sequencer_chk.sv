@@ -7,7 +7,8 @@ module hsm_sequencer_chk
 #(
     parameter int NUM_PORTS = hsm_pkg::NUM_PORTS,
     parameter int BOUND_HORIZON = 5,
-    parameter int BOUND_TIME = 5
+    parameter int BOUND_TIME = 5,
+    parameter int BOUND_AGED = 5
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -39,6 +40,8 @@ module hsm_sequencer_chk
   localparam int KEY_W = TS_W + PORT_W;
   localparam int WAIT_W = 4;
   localparam logic [TS_W-1:0] TOD_STEP_LIMIT = TS_W'(1) << 24;
+  localparam logic [TS_W:0] HOLD_TOP = (TS_W + 1)'((1 << HOLD_W) - 1);
+  localparam int BOUND_ANY = BOUND_TIME > BOUND_HORIZON ? BOUND_TIME : BOUND_HORIZON;
 
   // ==========================================================================
   // Released key, frontier and sequence, kept here
@@ -119,6 +122,8 @@ module hsm_sequencer_chk
   // ==========================================================================
 
   logic     [NUM_PORTS-1:0] time_ok;
+  logic     [NUM_PORTS-1:0] time_any;
+  logic     [NUM_PORTS-1:0] aged;
   logic     [NUM_PORTS-1:0] horizon_ok;
   logic     [NUM_PORTS-1:0] smallest;
   logic     [NUM_PORTS-1:0] active_q;
@@ -127,8 +132,41 @@ module hsm_sequencer_chk
   logic                     popped_time;
   seq_msg_t                 popped_data;
 
+  // A new hold window reaches the time test three active cycles after it is
+  // set, so a release may use the smallest window of the present cycle and
+  // the last three cycles with a port active. The register resets to the
+  // largest window, because the limit is invalid until it has been refilled.
+  localparam int WINDOW_STAGES = 3;
+
+  logic [HOLD_W-1:0] window_past  [WINDOW_STAGES];
+  logic [HOLD_W-1:0] window_least;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < WINDOW_STAGES; k++) begin
+        window_past[k] <= '1;
+      end
+    end else if (|active) begin
+      window_past[0] <= hold_window;
+      for (int k = 1; k < WINDOW_STAGES; k++) begin
+        window_past[k] <= window_past[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    window_least = hold_window;
+    for (int k = 0; k < WINDOW_STAGES; k++) begin
+      if (window_past[k] < window_least) begin
+        window_least = window_past[k];
+      end
+    end
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_test
     assign time_ok[p] = {1'b0, tod} >= {1'b0, head[p].key_ts} + (TS_W + 1)'(hold_window);
+    assign time_any[p] = {1'b0, tod} >= {1'b0, head[p].key_ts} + (TS_W + 1)'(window_least);
+    assign aged[p]    = {1'b0, tod} >= {1'b0, head[p].key_ts} + HOLD_TOP;
   end
 
   always_comb begin
@@ -152,8 +190,8 @@ module hsm_sequencer_chk
     popped_data   = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (pop[p]) begin
-        popped_passes         = time_ok[p] || horizon_ok[p];
-        popped_time           = time_ok[p];
+        popped_passes         = time_any[p] || horizon_ok[p];
+        popped_time           = time_any[p];
         popped_data.seq       = count_seq;
         popped_data.port      = PORT_W'(p);
         popped_data.injected  = head[p].injected;
@@ -170,22 +208,35 @@ module hsm_sequencer_chk
 
   // The floor is the largest key released by the horizon test alone. Only a
   // port that has joined since may release below it, and then only by rank.
+  // A change of the hold window restarts the waits that the time test can
+  // end, because the limit takes a new window three stages later.
   logic [    KEY_W-1:0] floor_key;
   logic                 floor_valid;
   logic [NUM_PORTS-1:0] rejoined;
   logic                 pending;
   logic [NUM_PORTS-1:0] due;
   logic [NUM_PORTS-1:0] due_time;
+  logic [NUM_PORTS-1:0] due_horizon;
+  logic [NUM_PORTS-1:0] due_aged;
   logic [NUM_PORTS-1:0] due_q;
+  logic [NUM_PORTS-1:0] due_horizon_q;
+  logic [NUM_PORTS-1:0] due_aged_q;
   logic                 steady;
+  logic                 window_kept;
   logic [   WAIT_W-1:0] wait_any;
   logic [   WAIT_W-1:0] wait_time;
+  logic [   WAIT_W-1:0] wait_horizon;
+  logic [   WAIT_W-1:0] wait_aged;
   logic [     TS_W-1:0] tod_q;
+  logic [   HOLD_W-1:0] hold_q;
   logic                 floor_held;
 
   assign joined = active & ~active_q;
   assign due = smallest & (time_ok | horizon_ok);
   assign due_time = smallest & time_ok;
+  assign due_horizon = smallest & horizon_ok;
+  assign due_aged = smallest & aged;
+  assign window_kept = hold_window == hold_q;
   assign steady     = run && journal_ready && router_ready && joined == '0
                       && tod - tod_q < TOD_STEP_LIMIT;
   assign floor_held = !floor_valid || popped_key >= floor_key
@@ -193,14 +244,18 @@ module hsm_sequencer_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_q    <= '0;
-      floor_valid <= 1'b0;
-      rejoined    <= '0;
-      pending     <= 1'b0;
-      due_q       <= '0;
-      wait_any    <= '0;
-      wait_time   <= '0;
-      tod_q       <= '0;
+      active_q      <= '0;
+      floor_valid   <= 1'b0;
+      rejoined      <= '0;
+      pending       <= 1'b0;
+      due_q         <= '0;
+      due_horizon_q <= '0;
+      due_aged_q    <= '0;
+      wait_any      <= '0;
+      wait_time     <= '0;
+      wait_horizon  <= '0;
+      wait_aged     <= '0;
+      tod_q         <= '0;
     end else begin
       active_q <= active;
       tod_q    <= tod;
@@ -211,19 +266,32 @@ module hsm_sequencer_chk
       end else begin
         rejoined <= rejoined | joined;
       end
-      pending <= |pop || (pending && !fire);
-      due_q   <= due;
+      pending       <= |pop || (pending && !fire);
+      due_q         <= due;
+      due_horizon_q <= due_horizon;
+      due_aged_q    <= due_aged;
       if (|due && steady && !(|pop)) begin
-        wait_any <= (due == due_q) ? wait_any + 1'b1 : WAIT_W'(1);
+        wait_any <= (due == due_q && window_kept) ? wait_any + 1'b1 : WAIT_W'(1);
       end else begin
         wait_any <= '0;
       end
       if (|due_time && steady && !(|pop)) begin
-        wait_time <= (due_time == due_q) ? wait_time + 1'b1 : WAIT_W'(1);
+        wait_time <= (due_time == due_q && window_kept) ? wait_time + 1'b1 : WAIT_W'(1);
       end else begin
         wait_time <= '0;
       end
+      if (|due_horizon && steady && !(|pop)) begin
+        wait_horizon <= (due_horizon == due_horizon_q) ? wait_horizon + 1'b1 : WAIT_W'(1);
+      end else begin
+        wait_horizon <= '0;
+      end
+      if (|due_aged && steady && !(|pop)) begin
+        wait_aged <= (due_aged == due_aged_q) ? wait_aged + 1'b1 : WAIT_W'(1);
+      end else begin
+        wait_aged <= '0;
+      end
     end
+    hold_q <= hold_window;
   end
 
   seq_msg_t expect_data;
@@ -238,18 +306,17 @@ module hsm_sequencer_chk
   // Time limit stages
   // ==========================================================================
 
-  // The stages load only while a port is active, so after a change of the
-  // hold window their checks wait for enough active cycles to refill them.
+  // Each stage is compared with the window it was built from. The stages
+  // load only while a port is active, and the window can change in any
+  // cycle.
   localparam int HALF = TS_W / 2;
-  localparam int HOLD_SETTLE = 4;
 
-  logic [          2:0] hold_age;
-  logic [   HOLD_W-1:0] hold_past;
-  logic                 hold_settled;
+  logic [   HOLD_W-1:0] hold_low;
+  logic [   HOLD_W-1:0] hold_limit;
+  logic [   HOLD_W-1:0] hold_flag;
   logic [     TS_W-1:0] tod_past;
   logic [     TS_W-1:0] key_ts_past    [NUM_PORTS];
   logic [NUM_PORTS-1:0] head_past;
-  logic [       TS_W:0] hold_wide;
   logic [       TS_W:0] tod_stage_wide;
   logic                 stage_below;
   logic                 borrow_below;
@@ -258,32 +325,30 @@ module hsm_sequencer_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hold_age  <= '0;
-      head_past <= '0;
+      hold_low   <= '0;
+      hold_limit <= '0;
+      head_past  <= '0;
     end else begin
-      if (hold_window != hold_past) begin
-        hold_age <= '0;
-      end else if (|active && hold_age != 3'(HOLD_SETTLE)) begin
-        hold_age <= hold_age + 1'b1;
+      if (|active) begin
+        hold_low   <= hold_window;
+        hold_limit <= hold_low;
       end
       head_past <= head_valid;
     end
-    hold_past <= hold_window;
+    hold_flag <= hold_limit;
     tod_past  <= tod;
     for (int p = 0; p < NUM_PORTS; p++) begin
       key_ts_past[p] <= head[p].key_ts;
     end
   end
 
-  assign hold_settled   = hold_age == 3'(HOLD_SETTLE) && hold_window == hold_past;
-  assign hold_wide      = (TS_W + 1)'(hold_window);
   assign tod_stage_wide = {1'b0, tod_stage};
-  assign stage_below    = {1'b0, tod_high, limit_low} + hold_wide <= tod_stage_wide;
-  assign borrow_below   = {1'b0, tod_high - 1'b1, limit_low} + hold_wide <= tod_stage_wide;
-  assign limit_below    = {1'b0, limit} + hold_wide <= tod_stage_wide;
+  assign stage_below = {1'b0, tod_high, limit_low} + (TS_W + 1)'(hold_low) <= tod_stage_wide;
+  assign borrow_below = {1'b0, tod_high - 1'b1, limit_low} + (TS_W + 1)'(hold_low) <= tod_stage_wide;
+  assign limit_below = {1'b0, limit} + (TS_W + 1)'(hold_limit) <= tod_stage_wide;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_time_below
-    assign time_below[p] = {1'b0, key_ts_past[p]} + hold_wide <= {1'b0, tod_past};
+    assign time_below[p] = {1'b0, key_ts_past[p]} + (TS_W + 1)'(hold_flag) <= {1'b0, tod_past};
   end
 
   // ==========================================================================
@@ -301,19 +366,17 @@ module hsm_sequencer_chk
       tod_high_less == '1 || tod_high_less < tod_high);
 
   limit_low_behind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hold_settled && !limit_borrow |-> stage_below);
+  assert property (@(posedge clk) disable iff (!rst_n) !limit_borrow |-> stage_below);
 
   limit_borrow_behind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hold_settled && limit_borrow && tod_high != '0 |-> borrow_below);
+      limit_borrow && tod_high != '0 |-> borrow_below);
 
   limit_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_settled && limit_valid |-> limit_below);
+  assert property (@(posedge clk) disable iff (!rst_n) limit_valid |-> limit_below);
 
   time_flag_behind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hold_settled |-> (time_flag & head_past & ~time_below) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (time_flag & head_past & ~time_below) == '0);
 
   one_pop :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop));
@@ -370,10 +433,16 @@ module hsm_sequencer_chk
           && out_data.msg.session == expect_data.msg.session);
 
   release_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_any <= WAIT_W'(BOUND_HORIZON));
+  assert property (@(posedge clk) disable iff (!rst_n) wait_any <= WAIT_W'(BOUND_ANY));
 
   release_bound_time :
   assert property (@(posedge clk) disable iff (!rst_n) wait_time <= WAIT_W'(BOUND_TIME));
+
+  release_bound_horizon :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_horizon <= WAIT_W'(BOUND_HORIZON));
+
+  release_bound_aged :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_aged <= WAIT_W'(BOUND_AGED));
 
   output_stable :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !fire |=> out_valid && $stable(

@@ -1,5 +1,5 @@
 # ============================================================================
-# seq_bound.sby : release within a bound of the release tests
+# seq_bound.sby : release bound over the whole time range, any window
 # ============================================================================
 
 [options]
@@ -7,10 +7,10 @@ mode prove
 depth 8
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -D SEQ_BOUND -D SEQ_INGRESS -D SEQ_ASSUME_LEMMAS --top seq_formal hsm_pkg.sv hsm_port_if.sv hsm_seq_if.sv hsm_cfg_if.sv hsm_stat_if.sv hsm_clock_gate.sv hsm_seq_horizon.sv hsm_sequencer.sv seq_formal.sv
+read_slang -D SEQ_BOUND -D SEQ_HEAD_DELAY -D SEQ_LIMIT_LEMMAS -D SEQ_HOLD_FREE -D SEQ_ASSUME_LEMMAS --top seq_formal hsm_pkg.sv hsm_port_if.sv hsm_seq_if.sv hsm_cfg_if.sv hsm_stat_if.sv hsm_clock_gate.sv hsm_seq_horizon.sv hsm_sequencer.sv seq_formal.sv
 prep -top seq_formal
 # The compare matrix takes the engine clock in place of its gated clock,
 # because the engines take one clock. Each of its flops keeps the enable

@@ -27,10 +27,12 @@
 `define SEQ_RULE_FACT assert
 `endif
 
-// The ingress timing is both of its assumptions
+// The ingress timing is both of its assumptions, and its runs take the
+// time limit lemmas counted from the first active cycle
 `ifdef SEQ_INGRESS
 `define SEQ_TOD_HIGH
 `define SEQ_HEAD_DELAY
+`define SEQ_LIMIT_LEMMAS
 `endif
 
 module seq_formal
@@ -38,7 +40,8 @@ module seq_formal
 #(
     parameter int PORTS = 4,
     parameter int BOUND_HORIZON = 5,
-    parameter int BOUND_TIME = 5
+    parameter int BOUND_TIME = 5,
+    parameter int BOUND_AGED = 5
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -162,7 +165,9 @@ module seq_formal
     end
     if (live_q) begin
       assume (tod >= tod_q);
+`ifndef SEQ_HOLD_FREE
       assume (hold_window == hold_q);
+`endif
       for (int p = 0; p < PORTS; p++) begin
         assume (watermark[p] >= watermark_q[p]);
         assume (!head_valid[p] || head[p].key_ts >= last_ts[p]);
@@ -263,16 +268,39 @@ module seq_formal
     assign last_key[p] = {last_ts[p], PORT_W'(p) - last_ts[p][PORT_W-1:0]};
   end
 
+  // Window of each time limit stage. A free window can change in any cycle,
+  // and the stages load only while a port is active, so each stage is
+  // compared with the window it was built from.
+  logic [HOLD_W-1:0] hold_low;
+  logic [HOLD_W-1:0] hold_limit;
+  logic [HOLD_W-1:0] hold_flag;
+
+`ifdef SEQ_HOLD_FREE
+  always_ff @(posedge clk) begin
+    if (live && |active) begin
+      hold_low   <= hold_window;
+      hold_limit <= hold_low;
+    end
+    hold_flag <= hold_limit;
+  end
+`else
+  assign hold_low   = hold_window;
+  assign hold_limit = hold_window;
+  assign hold_flag  = hold_window;
+`endif
+
   // Time limit stages below the time of day, with any port timing. The
   // borrow case is bounded through the decrement, so it also holds in the
   // reset state, where the borrow is set with a zero upper half.
-  logic [TS_W:0] hold_wide;
+  logic [TS_W:0] hold_low_wide;
+  logic [TS_W:0] hold_limit_wide;
   logic [TS_W:0] tod_stage;
   logic [TS_W:0] borrow_limit;
 
-  assign hold_wide    = (TS_W + 1)'(hold_window);
-  assign tod_stage    = {1'b0, u_sequencer.tod_q};
-  assign borrow_limit = {1'b0, u_sequencer.tod_high_q - 1'b1, u_sequencer.limit_low_q};
+  assign hold_low_wide   = (TS_W + 1)'(hold_low);
+  assign hold_limit_wide = (TS_W + 1)'(hold_limit);
+  assign tod_stage       = {1'b0, u_sequencer.tod_q};
+  assign borrow_limit    = {1'b0, u_sequencer.tod_high_q - 1'b1, u_sequencer.limit_low_q};
 
   always_comb begin
     if (live) begin
@@ -285,16 +313,16 @@ module seq_formal
                      || u_sequencer.tod_high_less_q < u_sequencer.tod_high_q);
       if (!u_sequencer.limit_borrow_q) begin
         `SEQ_TIME_FACT(
-            {1'b0, u_sequencer.tod_high_q, u_sequencer.limit_low_q} + hold_wide <= tod_stage);
+            {1'b0, u_sequencer.tod_high_q, u_sequencer.limit_low_q} + hold_low_wide <= tod_stage);
       end else if (u_sequencer.tod_high_q != '0) begin
-        `SEQ_TIME_FACT(borrow_limit + hold_wide <= tod_stage);
+        `SEQ_TIME_FACT(borrow_limit + hold_low_wide <= tod_stage);
       end
       if (u_sequencer.limit_valid_q) begin
-        `SEQ_TIME_FACT({1'b0, u_sequencer.limit_q} + hold_wide <= tod_stage);
+        `SEQ_TIME_FACT({1'b0, u_sequencer.limit_q} + hold_limit_wide <= tod_stage);
       end
       for (int p = 0; p < PORTS; p++) begin
         if (live_q && head_valid_q[p] && u_sequencer.time_q[p]) begin
-          `SEQ_TIME_FACT({1'b0, key_ts_q[p]} + hold_wide <= {1'b0, tod_q});
+          `SEQ_TIME_FACT({1'b0, key_ts_q[p]} + (TS_W + 1)'(hold_flag) <= {1'b0, tod_q});
         end
       end
 `endif
@@ -319,22 +347,27 @@ module seq_formal
     end
   end
 
-`ifdef SEQ_INGRESS
+`ifdef SEQ_LIMIT_LEMMAS
 
   // Time limit stages counted from the first active cycle
-  logic [   2:0] active_cycles;
-  logic [HALF:0] low_sum;
+  logic [     2:0] active_cycles;
+  logic [  HALF:0] low_sum;
   logic [TS_W-1:0] low_source;
+  logic [HALF-1:0] high_last;
 
   always_ff @(posedge clk) begin
     if (!live) begin
       active_cycles <= '0;
-    end else if (|active && active_cycles != 3'd4) begin
-      active_cycles <= active_cycles + 1'b1;
+      high_last     <= '0;
+    end else if (|active) begin
+      if (active_cycles != 3'd4) begin
+        active_cycles <= active_cycles + 1'b1;
+      end
+      high_last <= u_sequencer.tod_high_q;
     end
   end
 
-  assign low_sum    = {1'b0, u_sequencer.limit_low_q} + (HALF + 1)'(hold_window);
+  assign low_sum    = {1'b0, u_sequencer.limit_low_q} + (HALF + 1)'(hold_low);
   assign low_source = {u_sequencer.tod_high_q, low_sum[HALF-1:0]};
 
   always_comb begin
@@ -359,25 +392,35 @@ module seq_formal
         `SEQ_LIMIT_FACT(u_sequencer.limit_q == '0);
         `SEQ_LIMIT_FACT(!u_sequencer.limit_valid_q);
       end else begin
-        `SEQ_LIMIT_FACT(u_sequencer.tod_q[TS_W-1:HALF] != '0);
         `SEQ_LIMIT_FACT(u_sequencer.limit_borrow_q == low_sum[HALF]);
         `SEQ_LIMIT_FACT(low_source <= u_sequencer.tod_q);
       end
       if (active_cycles <= 3'd1) begin
         `SEQ_LIMIT_FACT(u_sequencer.tod_high_q == '0);
-      end else begin
-        `SEQ_LIMIT_FACT(u_sequencer.tod_high_q != '0);
       end
       if (active_cycles <= 3'd2) begin
         `SEQ_LIMIT_FACT(u_sequencer.tod_high_less_q == '1);
       end
+      if (active_cycles == 3'd4 && u_sequencer.limit_valid_q) begin
+        `SEQ_LIMIT_FACT({1'b0, u_sequencer.limit_q} + hold_limit_wide <= {1'b0, u_sequencer.tod_q});
+      end
+
+`ifdef SEQ_TOD_HIGH
+      if (active_cycles != 3'd0) begin
+        `SEQ_LIMIT_FACT(u_sequencer.tod_q[TS_W-1:HALF] != '0);
+      end
+      if (active_cycles >= 3'd2) begin
+        `SEQ_LIMIT_FACT(u_sequencer.tod_high_q != '0);
+      end
       if (active_cycles >= 3'd3) begin
         `SEQ_LIMIT_FACT(u_sequencer.tod_high_less_q < u_sequencer.tod_high_q);
       end
-      if (active_cycles == 3'd4 && u_sequencer.limit_valid_q) begin
-        `SEQ_LIMIT_FACT(
-            {1'b0, u_sequencer.limit_q} + (TS_W + 1)'(hold_window) <= {1'b0, u_sequencer.tod_q});
-      end
+`else
+      // Over the whole range the decrement is that of the upper half one
+      // active cycle before, which may still be zero
+      `SEQ_LIMIT_FACT(high_last <= u_sequencer.tod_high_q);
+      `SEQ_LIMIT_FACT(u_sequencer.tod_high_less_q == high_last - 1'b1);
+`endif
 `endif
 
     end
@@ -638,36 +681,73 @@ module seq_formal
   // Release within a bound of the release tests
   // ==========================================================================
 
-  // A head is due when it is the smallest head and passes a test. The wait
+  // A head is due when it is the smallest head and passes a test. Each wait
   // counts the cycles it stays due and unreleased with the engine running,
-  // both sinks ready and no port joining, and restarts otherwise.
+  // both sinks ready and no port joining, and restarts otherwise. A change
+  // of the hold window restarts the waits that the time test can end,
+  // because the limit takes a new window only three stages later. A head
+  // older than the largest window is due by time under every window.
+  localparam int BOUND_ANY = BOUND_TIME > BOUND_HORIZON ? BOUND_TIME : BOUND_HORIZON;
+  localparam logic [TS_W:0] HOLD_TOP = (TS_W + 1)'((1 << HOLD_W) - 1);
+
+  logic [ PORTS-1:0] aged;
   logic [ PORTS-1:0] due;
   logic [ PORTS-1:0] due_time;
+  logic [ PORTS-1:0] due_horizon;
+  logic [ PORTS-1:0] due_aged;
   logic [ PORTS-1:0] due_q;
+  logic [ PORTS-1:0] due_horizon_q;
+  logic [ PORTS-1:0] due_aged_q;
   logic              steady;
+  logic              window_kept;
   logic [WAIT_W-1:0] wait_any;
   logic [WAIT_W-1:0] wait_time;
+  logic [WAIT_W-1:0] wait_horizon;
+  logic [WAIT_W-1:0] wait_aged;
 
-  assign due      = smallest & (time_ok | horizon_ok);
-  assign due_time = smallest & time_ok;
-  assign steady   = run && journal_ready && router_ready && joined == '0;
+  for (genvar p = 0; p < PORTS; p++) begin : g_aged
+    assign aged[p] = {1'b0, tod} >= {1'b0, head[p].key_ts} + HOLD_TOP;
+  end
+
+  assign due         = smallest & (time_ok | horizon_ok);
+  assign due_time    = smallest & time_ok;
+  assign due_horizon = smallest & horizon_ok;
+  assign due_aged    = smallest & aged;
+  assign steady      = run && journal_ready && router_ready && joined == '0;
+  assign window_kept = live_q && hold_window == hold_q;
 
   always_ff @(posedge clk) begin
     if (!live) begin
-      due_q     <= '0;
-      wait_any  <= '0;
-      wait_time <= '0;
+      due_q         <= '0;
+      due_horizon_q <= '0;
+      due_aged_q    <= '0;
+      wait_any      <= '0;
+      wait_time     <= '0;
+      wait_horizon  <= '0;
+      wait_aged     <= '0;
     end else begin
-      due_q <= due;
+      due_q         <= due;
+      due_horizon_q <= due_horizon;
+      due_aged_q    <= due_aged;
       if (|due && steady && !(|pop)) begin
-        wait_any <= (due == due_q) ? wait_any + 1'b1 : WAIT_W'(1);
+        wait_any <= (due == due_q && window_kept) ? wait_any + 1'b1 : WAIT_W'(1);
       end else begin
         wait_any <= '0;
       end
       if (|due_time && steady && !(|pop)) begin
-        wait_time <= (due_time == due_q) ? wait_time + 1'b1 : WAIT_W'(1);
+        wait_time <= (due_time == due_q && window_kept) ? wait_time + 1'b1 : WAIT_W'(1);
       end else begin
         wait_time <= '0;
+      end
+      if (|due_horizon && steady && !(|pop)) begin
+        wait_horizon <= (due_horizon == due_horizon_q) ? wait_horizon + 1'b1 : WAIT_W'(1);
+      end else begin
+        wait_horizon <= '0;
+      end
+      if (|due_aged && steady && !(|pop)) begin
+        wait_aged <= (due_aged == due_aged_q) ? wait_aged + 1'b1 : WAIT_W'(1);
+      end else begin
+        wait_aged <= '0;
       end
     end
   end
@@ -683,8 +763,10 @@ module seq_formal
 
   always_comb begin
     if (live) begin
-      assert (wait_any <= WAIT_W'(BOUND_HORIZON));
+      assert (wait_any <= WAIT_W'(BOUND_ANY));
       assert (wait_time <= WAIT_W'(BOUND_TIME));
+      assert (wait_horizon <= WAIT_W'(BOUND_HORIZON));
+      assert (wait_aged <= WAIT_W'(BOUND_AGED));
     end
   end
 

@@ -1,5 +1,5 @@
 # ============================================================================
-# seq_once.sby : every popped head leaves exactly once
+# seq_once.sby : every popped head leaves exactly once, any window
 # ============================================================================
 
 [options]
@@ -10,7 +10,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D SEQ_ONCE --top seq_formal hsm_pkg.sv hsm_port_if.sv hsm_seq_if.sv hsm_cfg_if.sv hsm_stat_if.sv hsm_clock_gate.sv hsm_seq_horizon.sv hsm_sequencer.sv seq_formal.sv
+read_slang -D SEQ_ONCE -D SEQ_HOLD_FREE --top seq_formal hsm_pkg.sv hsm_port_if.sv hsm_seq_if.sv hsm_cfg_if.sv hsm_stat_if.sv hsm_clock_gate.sv hsm_seq_horizon.sv hsm_sequencer.sv seq_formal.sv
 prep -top seq_formal
 # The compare matrix takes the engine clock in place of its gated clock,
 # because the engines take one clock. Each of its flops keeps the enable

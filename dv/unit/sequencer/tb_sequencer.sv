@@ -177,6 +177,7 @@ module tb_sequencer;
   release_model        model = new();
 
   logic         [12:0] hold;
+  bit                  window_changing;
   logic         [63:0] tod_jump;
   int                  tod_step;
   int                  ready_percent;
@@ -269,7 +270,7 @@ module tb_sequencer;
                 client_count++;
                 pushed++;
                 fifo[p].push_back(entry);
-                fifo_in_window[p].push_back(tod < entry.key_ts + 64'(hold));
+                fifo_in_window[p].push_back(!window_changing && tod < entry.key_ts + 64'(hold));
                 fifo_tie[p].push_back(raised[p] && entry.key_ts == raised_ts[p]);
                 if (entry.key_ts > watermark[p]) watermark[p] = entry.key_ts;
               end
@@ -470,6 +471,80 @@ module tb_sequencer;
       add_event(p, cycle + 160 + k * 150, EV_ENABLE, 0);
     end
     drain(200000);
+  endtask
+
+  // Time release delay in the normal range, and where the upper half of the
+  // time of day leaves zero with the window borrow set. The limit is then
+  // held invalid for one cycle, so the release comes exactly one cycle
+  // later. Port 1 is active and silent, so only the time rule releases.
+  task automatic test_tod_wrap();
+    logic [63:0] due_tod[2] = '{64'h0000_0000_4000_0000, 64'h0000_0001_0000_0000};
+    int          delay  [2];
+    setup(13'd100, 100);
+    for (int p = 1; p < NUM_PORTS; p++) add_event(p, cycle + 1, EV_DISABLE, 0);
+    run_cycles(5);
+    add_event(1, cycle + 1, EV_ENABLE, 0);
+    run_cycles(10);
+    for (int round = 0; round < 2; round++) begin
+      int due;
+      int popped;
+      int n;
+
+      // The time of day reaches due_tod exactly, 40 cycles from here
+      @(negedge clk);
+      tod_jump = due_tod[round] - 64'(40 * tod_step) - tod - 64'(tod_step);
+      add_event(0, cycle + 1, EV_MESSAGE, due_tod[round] - 64'(hold));
+
+      due    = -1;
+      popped = -1;
+      n      = 0;
+      while (popped < 0 && n < 100) begin
+        @(negedge clk);
+        if (due < 0 && tod >= due_tod[round]) due = n;
+        if (pop_seen[0]) popped = n;
+        n++;
+      end
+      delay[round] = popped - due;
+      $display("tod wrap, round %0d: time of day %0h at due, popped %0d cycles after due", round,
+               due_tod[round], delay[round]);
+      check(due >= 0 && popped >= 0, "tod wrap: head not due or not popped");
+      drain(1000);
+    end
+    check(delay[0] <= 4, "tod wrap: time release too slow");
+    check(delay[1] == delay[0] + 1,
+          $sformatf("tod wrap: %0d cycles at the upper-half step, %0d expected", delay[1],
+                    delay[0] + 1));
+  endtask
+
+  // A new window every cycle under random traffic. The limit takes a window
+  // three stages after it is set, so the release check allows the smallest
+  // window of the last four cycles. Messages are not checked against the
+  // window they entered in, because a later, smaller window may release a
+  // larger key before them.
+  task automatic test_hold_changes();
+    logic [12:0] recent[4];
+    setup(13'd4000, 70);
+    window_changing = 1;
+    for (int k = 0; k < 4; k++) recent[k] = hold;
+    random_traffic(3000, 6000, 1, -1);
+    for (int k = 0; k < 40; k++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        add_event(p, cycle + 50 + k * 100, EV_HEARTBEAT,
+                  tod + 64'((50 + k * 100) * tod_step) - 64'(6000));
+      end
+    end
+    fork
+      drain(200000);
+      while (1) begin
+        @(negedge clk);
+        for (int k = 3; k > 0; k--) recent[k] = recent[k-1];
+        recent[0] = 13'($urandom_range(8191));
+        cfg.hold_window = recent[0];
+        hold = recent[0];
+        for (int k = 1; k < 4; k++) if (recent[k] < hold) hold = recent[k];
+      end
+    join_any
+    disable fork;
   endtask
 
   // All ports full, window 8191, horizon releases only
@@ -698,6 +773,8 @@ module tb_sequencer;
       "cex_after_pop":         test_cex_after_pop();
       "cex_emptied":           test_cex_emptied();
       "cex_reenable":          test_cex_reenable();
+      "hold_changes":          test_hold_changes();
+      "tod_wrap":              test_tod_wrap();
       default: begin
         $error("unknown test %s", test_name);
         failures++;
