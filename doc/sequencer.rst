@@ -86,7 +86,14 @@ upper half leaves zero while the borrow is set, the decrement still holds
 all ones for that cycle, so the limit is also held invalid while the borrow
 is set and the decrement is all ones. A head due in that cycle is released
 one cycle later. After any other step of the upper half the stale
-decrement only gives a lower limit for one cycle.
+decrement gives a lower limit for one cycle, which can delay a head in the
+same way.
+
+``hold_window`` enters the limit at the low-half stage, so a new window
+reaches the time rule after three cycles in which a port is active. Until
+then a release can still use the window of any of those cycles. The
+interface specification lets HOLD_WINDOW take effect at no defined message,
+and no message is lost or released twice while it changes.
 
 The horizon rule holds when the key of W is below the horizon of every other
 active port. Non-empty ports are covered by the matrix. The horizon of an
@@ -180,9 +187,12 @@ The port FIFO keeps its total count in a register of its own, so the
 ``active`` of a port reaches the sequencer from flops through the idle
 logic of the port. The sequence number steps in 16-bit pieces (section 7),
 and only the leaf level of the horizon tree takes the rest enable in the
-same cycle, so that net reaches eight nodes and not fifteen. The matrix and
-the per-head flags share one enable (any head visible), so they rest
-behind one clock gate while no head waits. The counter strobes come from
+same cycle, so that net reaches eight nodes and not fifteen. The matrix
+bits share one clock gate (``u_compare_gate``), open while any head is
+visible and in reset, because each bit holds unless both of its heads are
+valid and synthesis would build one ungated enable a bit. The per-head
+flags keep the same enable without a gate of their own. The counter
+strobes come from
 the release register and the output register, one cycle after the
 release, so no path runs from the port handshakes into the register block.
 
@@ -197,7 +207,7 @@ The following table gives the latency in cycles, counted from the cycle in
 which the head is first visible (or in which it becomes due by time) to the
 cycle in which it is popped and loaded into the output register. The output
 is visible one cycle later. The figures were measured by the unit tests
-``seq_latency``, ``seq_rate`` and ``seq_empty_arrival``.
+``seq_latency``, ``seq_rate``, ``seq_empty_arrival`` and ``seq_tod_wrap``.
 
 ===================================================  ========  ==========
 Case                                                 Bound     Measured
@@ -206,9 +216,19 @@ Horizon release, no empty active port constrains     1         1
 Horizon release after a port empties or re-enables   5         not measured
 Horizon release of a head that arrives at an         5         1 and 5
 empty port
-Time release after the head becomes due              3         3
+Time release after the head becomes due              4         4
+Time release where the upper half of ``tod``         5         5
+leaves zero with the window borrow set
 Release interval with all 16 ports full              2         2
 ===================================================  ========  ==========
+
+A time release reads the time of day through three limit stages and the
+per-head flag. ``seq_tod_wrap`` sets the time of day so that its head
+passes the time test in a known cycle, at 2^30 ns and at 2^32 ns, and
+checks that the second release comes exactly one cycle later than the
+first. ``seq_latency`` prints 3 for the same kind of release, because it
+derives the due cycle from the arrival cycle and the time step instead of
+observing it.
 
 Note that a head arriving at a port that was empty also waits for the
 horizon minimum when the sampled minimum still holds that port's own
@@ -245,6 +265,21 @@ The unit testbench checks every release against a model of the release rule
 cycle, the late flag against its own frontier, order within each port,
 sequence numbers and counters) and that no message entering inside the
 window is late.
+
+The SymbiYosys proofs at four ports are described in the verification
+document (Formal Proofs). ``seq_bound`` proves that the smallest head is
+popped within 5 cycles once it passes a release test, with the engine
+running and both sinks ready, for the time rule and the horizon rule alike.
+The bound holds over the whole range of the time of day, including the
+cycle in which its upper half leaves zero. A time release reaches it when
+the upper half steps while the window borrow is set, which costs one cycle
+(section 4). A change of the hold window restarts the count of the time
+rule. A head older than 8,191 ns, which
+passes the time rule under every window, is popped within 5 cycles however
+the window changes. ``seq_once`` proves that every pop leaves the output
+register exactly once with any window. The unit test ``seq_hold_changes``
+draws a new window in every cycle under random traffic, and its model
+accepts a time release under the smallest window of the last four cycles.
 
 10 Choices
 ==========

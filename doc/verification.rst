@@ -967,7 +967,8 @@ FAIL, UNKNOWN, ERROR, a missing status file or a run longer than
 ``make formal P=seq_once`` runs one proof. Each property of a proof is also
 written as a concurrent assertion in the bound checker of its unit, so it
 runs in every simulation test. Of the lemmas that serve the induction, only
-those of ``seq_lemma_time`` are repeated there.
+the time limit lemmas are repeated there, in the form that
+``seq_lemma_hold`` proves.
 
 Sequencer
 ---------
@@ -978,7 +979,10 @@ timestamps, time of day and sequence numbers, the 13-bit hold window and the
 4-bit rank ``(port - key_ts[3:0]) mod 16``. Four ports give a horizon tree
 of two register levels, so a watermark sample still passes a stage between
 the leaves and the root, and the 120 pairs of the matrix shrink to 6
-without changing the logic of a pair. The harness
+without changing the logic of a pair. The matrix bits run on the clock of
+``u_compare_gate``, which the engines cannot take, so every script clocks
+them from the engine clock. Each of them keeps the enable ``|head_valid``
+that the gate enable covers. The harness
 ``dv/formal/sequencer/seq_formal.sv`` drives the port heads, watermarks,
 active flags, time of day and configuration from free inputs, constrained
 as the following table lists.
@@ -996,21 +1000,24 @@ as the following table lists.
    An inactive port shows no head                   ``active`` covers a draining FIFO
    A port that becomes active has its watermark at  Re-enable rule of the sequencer
    ``frontier_ts`` or above
-   The time of day never decreases, the hold        Interface specification
-   window is constant
+   The time of day never decreases                  Interface specification
+   The hold window is constant, except in           Interface specification (any
+   ``seq_once``, ``seq_bound`` and                  13-bit value, in any cycle)
+   ``seq_lemma_hold``
    ================================================ =====================================
 
 The proofs are listed in the following table with their results from
-``make formal``. All proofs but ``seq_order``, ``seq_order_delay``,
-``seq_lemma_time``, ``seq_lemma_tree``, ``seq_once`` and ``seq_mask`` add
-the two assumptions of the ingress timing:
-a port shows a head only after it has been active for four cycles (the
-ingress pipeline takes six), and the time of day is at least 2^32 ns (a time
-core that counts from the epoch). ``seq_order_delay`` adds the first of them
-alone. ``seq_bound`` also assumes that the time of day
-advances by less than 2^24 ns a cycle, so its upper half steps at most once
-within the bound. A time of day that jumps by 2^32 ns or more in every cycle
-keeps the limit one step behind and can hold a due head for ever.
+``make formal``. ``seq_order_ingress``, ``seq_floor`` and
+``seq_lemma_limit`` add the two assumptions of the ingress timing: a port
+shows a head only after it has been active for four cycles (the ingress
+pipeline takes six), and the time of day is at least 2^32 ns (a time core
+that counts from the epoch). ``seq_order_delay``, ``seq_bound`` and
+``seq_lemma_hold`` add the first of them alone, so ``seq_bound`` covers the
+whole range of the time of day, including the cycle in which its upper half
+leaves zero. ``seq_bound`` also assumes that the time of day advances by
+less than 2^24 ns a cycle, so its upper half steps at most once within the
+bound. A time of day that jumps by 2^32 ns or more in every cycle keeps the
+limit one step behind and can hold a due head for ever.
 
 .. table:: Sequencer proofs
 
@@ -1036,10 +1043,13 @@ keeps the limit one step behind and can hold a due head for ever.
                         cycle
    seq_lemma_tree       Horizon tree against the watermarks,   smtbmc yices, unbounded PASS
                         with any port timing                   prove, k 4
+   seq_lemma_hold       The lemmas of seq_bound with any       smtbmc yices, unbounded PASS
+                        window, over the whole time range      prove, k 4
    seq_once             Every release leaves exactly once,     smtbmc yices, unbounded PASS
-                        late flag                              prove, k 4
-   seq_bound            Release within 5 cycles once due       smtbmc yices, unbounded PASS
-                                                               prove, k 8
+                        late flag, with any window             prove, k 4
+   seq_bound            Release within 5 cycles once due,      smtbmc        unbounded PASS
+                        over the whole time range, with any    bitwuzla,
+                        window                                 prove, k 8
    seq_mask             Empty-port block of a release, at 16   smtbmc yices, unbounded PASS
                         ports                                  prove, k 3
    ==================== ====================================== ============= ========= ===========
@@ -1071,13 +1081,28 @@ is valid exactly when one pop has not yet been taken).
 
 ``seq_bound`` counts the cycles in which the smallest head passes a release
 test and is not popped, while ``run`` and both sink readies are high and no
-port becomes active. The count restarts when any of these ends or another
-head becomes the smallest. It never exceeds 5, for the horizon test and the
-time test alike. The time of day passes three registers and the per-head
-flag before a time release, and a horizon release after a port empties
-waits for the tree to sample that port. Whether both tests reach 5 was not
-shown, so the bound may not be tight: a cover run of 16 cycles was stopped
-undecided after 40 minutes.
+port becomes active. It keeps four counts: for either test, for the time
+test, for the horizon test, and for the time test under the largest window
+(8,191 ns), which a head then passes under every window. A count restarts
+when any of these conditions ends or another head becomes the smallest.
+The first two also restart when the hold window changes, because the limit
+takes a new window only after three active cycles. The horizon count and
+the count under the largest window run on, so a window that changes in
+every cycle cannot hold a head back. No count exceeds 5, over the whole
+range of the time of day and with any window. The time of day passes
+three registers and the per-head flag before a time release, and a horizon
+release after a port empties waits for the tree to sample that port.
+
+The time count reaches 5 where the upper half of the time of day steps
+while the window borrow is set, because the limit is then invalid or one
+step low for a cycle. A bounded run (bmc, depth 14, bitwuzla) of a copy of
+the harness with the time bound at 4 failed at step 10, with the upper half
+stepping from ``0x43ffffff`` to ``0x44000000``. The unit test
+``seq_tod_wrap`` shows the same where the upper half leaves zero. Its head
+is popped 4 cycles after the first cycle in which it passes the time test
+with the time of day at 2^30 ns, and 5 cycles after it at 2^32 ns. Whether
+the horizon count reaches 5 was not shown: a cover run of 16 cycles was
+stopped undecided after 40 minutes.
 
 The proofs by induction assume lemmas that tie the stored state that rests
 while idle (the time limit stages and the horizon tree) to the present time
@@ -1090,19 +1115,30 @@ time of day, the upper half and its decrement, the low half with its borrow
 (``key_ts + hold_window <= tod`` of the cycle it was set). ``seq_lemma_tree``
 bounds every node of the horizon tree by the watermark keys of the ports in
 its sampled set. ``seq_lemma_limit`` adds, for the ingress timing, the state
-of each stage counted from the first active cycle. ``seq_order`` and
+of each stage counted from the first active cycle. ``seq_lemma_hold``
+proves the three sets again for ``seq_bound``, with a free window, the
+head delay alone and no bound on the upper half of the time of day. Each
+time limit stage is then compared with the window it was built from, which
+the harness keeps beside it because the stages load only while a port is
+active, and the decrement of the upper half equals the decrement of the
+upper half of one active cycle before, which may be zero. A copy of the
+harness that states them with the present window fails at step 2.
+``seq_order`` and
 ``seq_order_delay`` assume ``seq_lemma_time`` and ``seq_lemma_tree`` and
 assert the horizon floor together with three invariants of it (the
 frontier is not below the floor, a port that has joined since has its
 watermark at the floor's timestamp or above, and every other active port
 has its watermark key or its last head key at the floor or above).
-``seq_order_ingress``, ``seq_floor`` and ``seq_bound`` assume all three lemma
-sets, and ``seq_floor`` also assumes the release rule that
-``seq_order_ingress`` proves. No proof assumes a property that depends on
+``seq_order_ingress`` and ``seq_floor`` assume all three lemma sets,
+``seq_bound`` assumes those of ``seq_lemma_hold``, and ``seq_floor`` also
+assumes the release rule that ``seq_order_ingress`` proves. No proof assumes a property that depends on
 its own. With the lemmas ``seq_order`` and ``seq_order_delay`` close at
 k 2, below their former depths of 4 and 8. They run on bitwuzla, because
 yices had not finished the induction step of either after 10 minutes at
-the former depths, nor after 4 minutes at k 2.
+the former depths, nor after 4 minutes at k 2. ``seq_bound`` runs on
+bitwuzla too, because yices had not finished its induction step with the
+free window when ``make formal`` stopped it at 1,200 s, on the shared
+machine at a load average of 60 to 100.
 
 Both order proofs first failed on a fault of the time limit, now fixed in
 ``hsm_sequencer``. The counterexample of ``seq_order`` (four cycles) had
@@ -1118,23 +1154,22 @@ every head passed the time test. ``limit_borrow_q`` now resets set, and the
 limit is marked invalid while the borrow is set and either the upper half
 is 0 or its decrement is all ones. ``seq_lemma_time`` shows that the limit
 is then never above ``tod - hold_window`` in either case or any other, and
-the bound checker checks the same facts in every simulation once the hold
-window has been unchanged for four active cycles. The fix adds
+the bound checker checks the same facts in every simulation, each stage
+against the window it was built from. The fix adds
 no cycle after reset, because the first limit built from a sample of the
 time of day is valid in the same cycle as before. When the upper half
 leaves 0 with the borrow set, the limit is withheld for one cycle where it
 was wrong before, so a head due in that cycle is released one cycle later.
-``seq_bound`` (5 cycles) still passes, but its time of day stays at or
-above 2^32 ns, so it does not cover that step. The 16 sequencer unit
-tests, among them ``seq_latency`` (time release 3 cycles after the head is
-due) and ``seq_rate``, as well as ``top_performance`` (0.5 releases a
-cycle) and ``top_fair_sequencing``, pass with the fix and the new checks.
+``seq_bound`` covers that step, and its bound is still 5 cycles. The 18
+sequencer unit tests, as well as ``top_performance`` (0.5 releases a
+cycle), ``top_fair_sequencing``, ``top_replay``, ``top_reset_traffic``,
+``top_corner_silent_port``, ``top_smoke_types`` and ``top_smoke_rejects``
+pass with the fix,
+the clock gate of the matrix and the present checks.
 
 The following table gives the wall time of each proof in one run of
-``make formal P='seq_*' JOBS=4`` on the shared 8-core machine, whose load
-average fell from about 10 to 3 during the run. In a run just before, at a
-load that fell from about 30, ``seq_bound`` took 406 s, and ``seq_order``
-and ``seq_order_delay`` took 212 s and 201 s. An earlier run of ``seq_bound`` at a higher load took 1,365 s.
+``make formal P='seq_*' JOBS=2`` on the shared 8-core machine at a load
+average of 55 to 77. In a run just before, ``seq_bound`` alone took 268 s.
 The target of about 8 minutes for the whole of ``make formal`` on an idle
 8-core machine has not been measured.
 
@@ -1143,23 +1178,29 @@ The target of about 8 minutes for the whole of ``make formal`` on an idle
    ==================== ========= ==================
    Proof                Seconds   Result
    ==================== ========= ==================
-   seq_order            96        PASS
-   seq_order_delay      88        PASS
-   seq_order_ingress    21        PASS
-   seq_floor            81        PASS
-   seq_lemma_time       9         PASS
-   seq_lemma_limit      3         PASS
-   seq_lemma_tree       6         PASS
-   seq_once             14        PASS
-   seq_bound            281       PASS
-   seq_mask             5         PASS
+   seq_order            164       PASS
+   seq_order_delay      141       PASS
+   seq_order_ingress    42        PASS
+   seq_floor            102       PASS
+   seq_lemma_time       15        PASS
+   seq_lemma_limit      5         PASS
+   seq_lemma_tree       12        PASS
+   seq_lemma_hold       22        PASS
+   seq_once             44        PASS
+   seq_bound            337       PASS
+   seq_mask             7         PASS
    ==================== ========= ==================
 
-The proofs leave out the following: reset under traffic and a change of
-the hold window while running, the 16-port size except for ``seq_mask``,
-the message fields other than those copied to the output register, and the
-counters and status outputs. ``seq_bound`` does not bound a head that other
-heads keep overtaking or a run in which ports keep becoming active.
+The proofs leave out the following: reset under traffic, a change of the
+hold window in the order proofs (``seq_order``, ``seq_order_delay``,
+``seq_order_ingress`` and ``seq_floor``), the 16-port size except for
+``seq_mask``, the message fields other than those copied to the output
+register, and the counters and status outputs. ``seq_bound`` does not
+bound a head that other heads keep overtaking or a run in which ports keep
+becoming active. In simulation the checker states the release rule and the
+horizon floor with the smallest window of the present cycle and the last
+three active cycles, which is the present window while it is constant, and
+the unit test ``seq_hold_changes`` draws a new window in every cycle.
 
 Order store and output merger
 -----------------------------
