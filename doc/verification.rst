@@ -879,11 +879,12 @@ cycle. A group with a synchronous reset also has its gate open while
    hsm_journal           ``entry_failed``, ``order_resp``   a write response arrives
    hsm_csr_counters      ``resting_q``, ``free_q``          the resting count of the lane
                                                             changes
+   hsm_sequencer         ``less_q``, one bit a port pair    a port head is visible
    ===================== ================================== ====================================
 
 The gate enables come from flops or from the same terms that already drive
 the enables of the flops behind them. The build of ``make activity`` with
-these gates meets the clock by the layout estimate of synthesis, with 74 ps
+these gates meets the clock by the layout estimate of synthesis, with 57 ps
 to spare.
 
 The following table gives the flops that are still clocked in every cycle
@@ -894,24 +895,17 @@ of the window, with the reason each stays without a gate.
    ===================== ====== ===================================== ==================================
    Module                Flops  Registers                             Reason
    ===================== ====== ===================================== ==================================
-   hsm_sequencer         120    ``less_q``, one bit a port pair       The bits share the enable
-                                                                      ``|head_valid``, but each holds
-                                                                      unless both heads are valid, so
-                                                                      synthesis builds one enable a
-                                                                      bit. One gate on ``|head_valid``
-                                                                      would cover them and is not yet
-                                                                      placed.
    hsm_sequencer         160    ``tod_q``, ``limit_q``,               Gate open. They follow the time
                                 ``limit_low_q``                       of day, which moves every cycle.
    hsm_sequencer         24     ``active_q``, five one-bit flags,     A copy whose enable is its own
                                 ``enable_history`` of the horizon     value change, or a one-bit flag
                                                                       with an enable of its own.
-   hsm_ram_1r1w,         35     ``last_row``, ``read_row`` of the     One or two bits loaded by the RAM
+   hsm_ram_1r1w,         37     ``last_row``, ``read_row`` of the     One or two bits loaded by the RAM
    hsm_ram_sp                   row multiplexer                       read enable, which comes late
                                                                       (pop, session flag lookup).
    hsm_ingress           16     ``enable_q``                          Edge detect of the port enable,
                                                                       loaded on its own value change.
-   Lane engines          98     States of the matcher, sweep, cancel  The lane clock runs while the
+   Lane engines          99     States of the matcher, sweep, cancel  The lane clock runs while the
                                 and auction, ``post`` of the          lane is enabled. Each state
                                 matcher, one-bit flags and stage      loads its next value, and each
                                 valids                                flag or valid has an enable of
@@ -920,11 +914,11 @@ of the window, with the reason each stays without a gate.
    hsm_router,           32     Stage valids, table and phase flags   One-bit flags, each with an
    hsm_router_look,                                                   enable of its own.
    hsm_router_walk
-   hsm_out_merger,       39     Pointers of the small flop FIFOs,     Pointers of two or four bits
+   hsm_out_merger,       43     Pointers of the small flop FIFOs,     Pointers of two or four bits
    hsm_out_merger_fifo,         counter strobes, ``entry_valid``,     whose enable synthesis folds
    hsm_fifo_flop                ``entry_pending``                     into the count, and strobes
                                                                       loaded in every cycle.
-   hsm_journal           17     ``pending`` (8), burst and flush      The record count has its own
+   hsm_journal           18     ``pending`` (8), burst and flush      The record count has its own
                                 flags                                 enable from the intake
                                                                       handshake, and each flag one of
                                                                       its own.
@@ -942,11 +936,11 @@ The following table gives the result of ``make activity``.
    ======================================== ========= =====================
    Quantity                                 Target    Measured
    ======================================== ========= =====================
-   Flops clocked a cycle, mean              under 5%  0.45% of 146,420
-   Flops clocked a cycle, worst cycle       none      0.48%
-   Flops clocked in every cycle             none      558
-   Of these, in the sequencer               none      304
-   Of these, in the lane                    none      98
+   Flops clocked a cycle, mean              under 5%  0.38% of 146,694
+   Flops clocked a cycle, worst cycle       none      0.40%
+   Flops clocked in every cycle             none      446
+   Of these, in the sequencer               none      184
+   Of these, in the lane                    none      99
    Of these, in the ingress                 none      16, and 32 in its
                                                       RAM wrappers
    RAM macro enables                        0         0 of 340 macros
