@@ -957,7 +957,8 @@ induction), result and seconds. A proof passes only when it ends in PASS.
 FAIL, UNKNOWN, ERROR, a missing status file or a run longer than
 ``FORMAL_TIMEOUT`` (1,200 s, because the merger proof alone takes about
 8 minutes of processor time) fails the target, except that a proof listed in
-``dv/known_issues.txt`` as ``make formal <name>`` may end in FAIL.
+``dv/known_issues.txt`` as ``make formal <name>`` may end in FAIL. A proof
+that runs out of time is stopped together with every solver it started.
 ``make formal P=seq_once`` runs one proof. Each property of a proof is also
 written as a concurrent assertion in the bound checker of its unit, so it
 runs in every simulation test. Of the lemmas that serve the induction, only
