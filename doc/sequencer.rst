@@ -268,18 +268,19 @@ window is late.
 
 The SymbiYosys proofs at four ports are described in the verification
 document (Formal Proofs). ``seq_bound`` proves that the smallest head is
-popped within 5 cycles once it passes a release test, with the engine
-running and both sinks ready, for the time rule and the horizon rule alike.
-The bound holds over the whole range of the time of day, including the
-cycle in which its upper half leaves zero. A time release reaches it when
-the upper half steps while the window borrow is set, which costs one cycle
-(section 4). A change of the hold window restarts the count of the time
-rule. A head older than 8,191 ns, which
-passes the time rule under every window, is popped within 5 cycles however
-the window changes. ``seq_once`` proves that every pop leaves the output
-register exactly once with any window. The unit test ``seq_hold_changes``
-draws a new window in every cycle under random traffic, and its model
-accepts a time release under the smallest window of the last four cycles.
+popped within 5 cycles once it passes a release test, for the time rule and
+the horizon rule alike, while the engine runs, both sinks are ready, no
+port becomes active and the time of day advances by less than 2^24 ns a
+cycle. The bound holds over the whole range of the time of day, including
+the cycle in which its upper half leaves zero. A time release reaches it
+when the upper half steps while the window borrow is set, which costs one
+cycle (section 4). A change of the hold window restarts the count of the
+time rule. A head older than 8,191 ns, which passes the time rule under
+every window, is popped within 5 cycles however the window changes.
+``seq_once`` proves that every pop leaves the output register exactly once
+with any window. The unit test ``seq_hold_changes`` draws a new window in
+every cycle under random traffic, and its model accepts a time release
+under the smallest window of the last four cycles.
 
 10 Choices
 ==========
