@@ -1195,7 +1195,11 @@ bound a head that other heads keep overtaking or a run in which ports keep
 becoming active. In simulation the checker states the release rule and the
 horizon floor with the smallest window of the present cycle and the last
 three active cycles, which is the present window while it is constant, and
-the unit test ``seq_hold_changes`` draws a new window in every cycle.
+the unit test ``seq_hold_changes`` draws a new window in every cycle. With
+the present window alone, ``release_rule`` and ``horizon_floor`` failed in
+that test on releases that used the window of an earlier cycle, which the
+interface specification allows, so the checker was changed and not the
+design.
 
 Order store and output merger
 -----------------------------
