@@ -25,7 +25,7 @@ bind hsm_journal hsm_journal_chk u_chk (
     .committed    (cfg.jrn_committed),
     .failed       (cfg.jrn_failed),
     .error        (cfg.jrn_error),
-    .aw_new       (aw_load && !retry_any),
+    .aw_new       (u_bursts.aw_load && !u_bursts.retry_any),
     .form         (form),
     .form_len     (form_len),
     .formed       (formed),

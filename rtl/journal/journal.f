@@ -1,1 +1,2 @@
+rtl/journal/hsm_journal_bursts.sv
 rtl/journal/hsm_journal.sv
