@@ -29,6 +29,29 @@ the writer never overwrites a record that software has not yet read.
 The writer never drops a record. When it cannot take one more it lowers
 ``journal_ready``, which stops the sequencer.
 
+The unit is built from two modules, which the following table lists. Both
+run on the gated clock of ``hsm_journal``.
+
+.. table:: Modules of hsm_journal
+
+   ====================== ===================================================
+   Module                 Contents
+   ====================== ===================================================
+   ``hsm_journal``        Record intake and buffer RAM, idle count, burst
+                          formation, ring settings, page address, consumer
+                          limit and room, activity clock gate
+   ``hsm_journal_bursts`` Burst table, committed pointer, failed marks,
+                          retry choice, AXI address, data and response
+                          channels, buffer reads
+   ====================== ===================================================
+
+A formed burst passes to ``hsm_journal_bursts`` with its page address, its
+first buffer entry and its length. The burst table returns the commit of
+the oldest burst, which frees its records in the buffer, and a full flag
+that holds formation. The bound checker ``hsm_journal_chk`` is attached to
+``hsm_journal`` and sees the address loads of the burst table through the
+``u_bursts`` instance.
+
 Ports
 =====
 
