@@ -61,6 +61,11 @@ PINS_V_DEFAULT             = M5
 UTILIZATION_ingress        = 35
 HALO_ingress               = 8 8
 
+# The journal buffer holds four of the same macros. At the default halo and
+# utilization the router left M4 violations at their pins.
+UTILIZATION_journal        = 35
+HALO_journal               = 8 8
+
 UTILIZATION_sequencer      = 18
 PINS_H_sequencer           = M4 M6
 PINS_V_sequencer           = M5 M7
