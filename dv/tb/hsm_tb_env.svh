@@ -43,6 +43,9 @@ localparam int REG_CNT_REJECTS     = 12'h128;
 localparam int REG_CNT_FILLS       = 12'h130;
 localparam int REG_CNT_MD_UPDATES  = 12'h138;
 
+// ID: block code 0x4853, version 1.0
+localparam logic [31:0] ID_VALUE   = 32'h4853_0100;
+
 class hsm_tb_env;
   virtual hsm_tb_system_if sys;
   virtual hsm_tb_sink_if report_vif;
@@ -213,7 +216,7 @@ class hsm_tb_env;
   task configure(bit run = 1, bit instruments = 1);
     logic [31:0] value;
     apb.read(REG_ID, value);
-    if (value !== 32'h4853_4D45) begin
+    if (value !== ID_VALUE) begin
       $error("registers: ID %08h", value);
       errors++;
     end

@@ -349,7 +349,7 @@ class hsm_tb_tests;
     env.md_monitor.ready_percent = 100;
     env.sys.drive_cb.rst_n <= 1'b1;
     env.apb.read(REG_ID, value);
-    expect_true(value == 32'h4853_4D45, "ID read in the first cycle after reset");
+    expect_true(value == ID_VALUE, "ID read in the first cycle after reset");
 
     // Registers and sessions, run, then instruments while stopped
     env.configure(0, 0);
