@@ -195,7 +195,7 @@ class hsm_tb_tests_timing extends hsm_tb_tests_figures;
       failures++;
     end
     if (info === instrument_info(instrument, new_phase)) begin
-      new_phase_seen[instrument] = 1;
+      if (new_phase != old_phase) new_phase_seen[instrument] = 1;
     end else if (info !== instrument_info(instrument, old_phase) || new_phase_seen[instrument]) begin
       $error("instrument %0d: info %08h, expected %08h%s", instrument, info, instrument_info(instrument, new_phase),
              new_phase_seen[instrument] ? " (new phase read before)" : $sformatf(" or %08h",
@@ -358,6 +358,10 @@ class hsm_tb_tests_timing extends hsm_tb_tests_figures;
     traffic.skew_max_ns = 40;
     traffic.control_percent = 0;
     traffic.phase_percent = 0;
+
+    // A mass-cancel draw that fails falls through to a set-reference
+    // message, so mass cancels are off too to keep the references fixed
+    traffic.mass_percent = 0;
     foreach (old_phase[i]) old_phase[i] = env.config_.instr_phase[i];
     new_phase = old_phase;
 
