@@ -84,7 +84,7 @@ fix now in the design, and the test or run that covers it.
        crossed in continuous trading.
      - medium
      - Every entry into OPEN from another phase runs the uncross.
-     - ``top_auction_reopen`` (PREOPEN, CLOSED, OPEN and HALTED, OPEN), ``top_auction``, ``lane_uncross``.
+     - ``top_auction_reopen`` (PREOPEN, CLOSED, OPEN and HALTED, OPEN), ``top_auction``, ``lane_uncross``
    * - R10
      - An FOK with cancel-resting passed the level check, then STP removed
        same-firm quantity and the FOK traded in part.
@@ -166,7 +166,7 @@ its test.
      - high
      - The kill is injected with the current watermark as its ordering
        timestamp and is exempt from the late flag.
-     - ``top_review_kill_watermark``, ``top_kill_empty``, ``ingress_apb_kill``.
+     - ``top_review_kill_watermark``, ``top_kill_empty``, ``ingress_apb_kill``
    * - S4
      - A replace carrying another instrument than its order's bypassed the
        phase and band checks of the order's own instrument.
