@@ -180,17 +180,18 @@ class hsm_tb_tests_timing extends hsm_tb_tests_figures;
   // change that is still in flight may show either phase, but once the new
   // phase has been read the old one must not come back.
   task check_instrument(int instrument, int old_phase, int new_phase);
-    logic [31:0] base, reference, info;
+    logic [31:0] base, reference_price, info;
     timed_write(REG_INSTR_INDEX, instrument, WRITE_WAITS);
     timed_write(REG_INSTR_CMD, 1, INSTR_WAITS);
     instrument_reads++;
     if (last_waits > instrument_waits_most) instrument_waits_most = last_waits;
     timed_read(REG_INSTR_BASE, READ_WAITS, base);
-    timed_read(REG_INSTR_REF, READ_WAITS, reference);
+    timed_read(REG_INSTR_REF, READ_WAITS, reference_price);
     timed_read(REG_INSTR_INFO, READ_WAITS, info);
 
-    if (base !== 32'(env.config_.instr_base[instrument]) || reference !== 32'(env.config_.instr_ref[instrument])) begin
-      $error("instrument %0d: base %08h reference %08h, expected %08h %08h", instrument, base, reference,
+    if (base !== 32'(env.config_.instr_base[instrument]) ||
+        reference_price !== 32'(env.config_.instr_ref[instrument])) begin
+      $error("instrument %0d: base %08h reference %08h, expected %08h %08h", instrument, base, reference_price,
              32'(env.config_.instr_base[instrument]), 32'(env.config_.instr_ref[instrument]));
       failures++;
     end
@@ -365,7 +366,7 @@ class hsm_tb_tests_timing extends hsm_tb_tests_figures;
     foreach (old_phase[i]) old_phase[i] = env.config_.instr_phase[i];
     new_phase = old_phase;
 
-    // Traffic backed up to the ports
+    // Traffic backed up to the sequencer
     hold_outputs(1, 1);
     for (int i = 0; i < messages; i++) begin
       traffic.random_message();
