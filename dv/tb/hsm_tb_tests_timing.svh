@@ -287,28 +287,33 @@ class hsm_tb_tests_timing extends hsm_tb_tests_figures;
         outputs_released_early = 1;
         env.report_monitor.ready_percent = 100;
         env.md_monitor.ready_percent = 100;
+        env.dram.aw_ready_percent = 100;
+        env.dram.w_ready_percent = 100;
       end
     end
   endtask
 
-  function void hold_outputs(bit reports, bit market_data);
+  function void hold_outputs(bit reports, bit market_data, bit journal = 0);
     env.report_monitor.ready_percent = reports ? 0 : 100;
     env.md_monitor.ready_percent = market_data ? 0 : 100;
+    env.dram.aw_ready_percent = journal ? 0 : 100;
+    env.dram.w_ready_percent = journal ? 0 : 100;
   endfunction
 
   // Random instruments are read for HOLD_CYCLES. Each held channel must
   // have a beat waiting in every one of those cycles, and where the engine
   // is backed up to the sequencer nothing may be released meanwhile.
   task reads_while_held(string what, bit reports, bit market_data, bit sequencer_stalled, int old_phase[],
-                        int new_phase[]);
+                        int new_phase[], bit journal = 0);
     longint start, elapsed;
     longint report_stalled = env.report_monitor.stalled_cycles;
     longint md_stalled = env.md_monitor.stalled_cycles;
-    logic [63:0] released_before, released_after;
+    logic [63:0] released_before, released_after, journal_before, journal_after;
     int reads = instrument_reads;
     int accepted = 0;
 
     env.apb.read64(REG_CNT_RELEASED, released_before);
+    env.apb.read64(REG_CNT_STALL_JOURNAL, journal_before);
     start = env.sys.monitor_cb.cycle;
     while (env.sys.monitor_cb.cycle - start < HOLD_CYCLES) begin
       int instrument = picks.below(traffic.instruments);
@@ -316,11 +321,16 @@ class hsm_tb_tests_timing extends hsm_tb_tests_figures;
     end
     elapsed = env.sys.monitor_cb.cycle - start;
     env.apb.read64(REG_CNT_RELEASED, released_after);
+    env.apb.read64(REG_CNT_STALL_JOURNAL, journal_after);
     foreach (env.ports[p]) foreach (env.ports[p].log[i]) accepted += env.ports[p].log[i].msg.kind != MSG_HEARTBEAT;
 
-    $display("apb_timing: %s, %0d instrument reads in %0d cycles, stalled report %0d, market data %0d, released %0d to %0d of %0d accepted",
+    $display("apb_timing: %s, %0d instrument reads in %0d cycles, stalled report %0d, market data %0d, journal %0d, released %0d to %0d of %0d accepted",
              what, instrument_reads - reads, elapsed, env.report_monitor.stalled_cycles - report_stalled,
-             env.md_monitor.stalled_cycles - md_stalled, released_before, released_after, accepted);
+             env.md_monitor.stalled_cycles - md_stalled, journal_after - journal_before, released_before,
+             released_after, accepted);
+    if (journal)
+      expect_true(journal_after - journal_before >= 64'(elapsed * 9 / 10),
+                  $sformatf("%s: journal held a release through the hold", what));
     if (sequencer_stalled)
       expect_true(released_after == released_before && released_after < 64'(accepted),
                   $sformatf("%s: no release during the hold, with accepted messages waiting", what));
@@ -335,7 +345,7 @@ class hsm_tb_tests_timing extends hsm_tb_tests_figures;
   // Instruments 0 to PREOPEN_COUNT - 1 collect crossed orders in PREOPEN
   // while traffic backs up behind the held outputs. An all-instruments
   // change to OPEN is then held in its direct pass by both channels, and in
-  // its uncrosses by the report channel alone.
+  // its uncrosses by the report channel alone. The journal is held last.
   task held_outputs();
     int old_phase[] = new[INSTRUMENTS];
     int new_phase[] = new[INSTRUMENTS];
@@ -407,6 +417,25 @@ class hsm_tb_tests_timing extends hsm_tb_tests_figures;
     wait_sent();
     env.drain();
     for (int i = 0; i < traffic.instruments; i++) check_instrument(i, new_phase[i], new_phase[i]);
+
+    // Journal held with both channels, then alone. Either may be the one
+    // that stops the sequencer in the first hold, so only the second
+    // checks the journal stall count.
+    hold_outputs(1, 1, 1);
+    for (int i = 0; i < 600; i++) begin
+      traffic.random_message();
+      if (i % 64 == 63) traffic.heartbeats_all();
+    end
+    env.wait_cycles(SETTLE_CYCLES);
+    reads_while_held("journal and both channels held", 1, 1, 1, new_phase, new_phase);
+    hold_outputs(0, 0, 1);
+    env.wait_cycles(SETTLE_CYCLES);
+    reads_while_held("journal held", 0, 0, 1, new_phase, new_phase, 1);
+    hold_outputs(0, 0);
+    traffic.heartbeats_all();
+    wait_sent();
+    env.drain();
+
     $display("apb_timing: %0d instrument reads in all, most %0d wait states", instrument_reads,
              instrument_waits_most);
     finish_check("apb_timing held outputs");
