@@ -274,9 +274,10 @@ the list and is tracked as a known issue.
    top_apb_timing               Register access timing, every      wait states per register group,   pass
                                 register group and both table      session hold-off under line rate,
                                 windows, session hold-off bound,   INSTR_CMD read at 2 wait states
-                                instrument reads with both         with the outputs held, entries
-                                outputs held for 4,000 cycles and  equal to the model's table, every
-                                during an all-instruments walk     output after release
+                                instrument reads with both         with the outputs or the journal
+                                outputs held for 4,000 cycles,     held, entries equal to the
+                                during an all-instruments walk     model's table, every output after
+                                and with the journal held          release
    top_apb_timing_l4            The same on four lanes             as above                          pass
    top_apb_id                   ID after reset, after a write and  block code 0x4853, version 1.0    pass
                                 while running
