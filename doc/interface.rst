@@ -941,8 +941,9 @@ against a table model with a known acknowledge delay. The top-level test
 ``top_apb_timing`` (``make test T=top_apb_timing``) counts the wait states
 on the APB pins of every register of the map and of both windows while
 stopped, of SESS_CMD accesses to a port that takes messages at line rate,
-and of INSTR_CMD reads while messages flow with the report and
-market-data channels held not ready, against the bounds above.
+and of INSTR_CMD reads while messages flow, during a walk and with the
+report and market-data channels or the journal held not ready for 4,000
+cycles, against the bounds above.
 
 Activity Enables
 ================
