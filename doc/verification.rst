@@ -15,6 +15,13 @@ rather than ``randomize()``. The reference model was written from the
 interface specification without reading the RTL, and it defines its own
 field layouts from the specification's bit tables.
 
+The random message mix is set by shares of one roll per message. A roll
+that falls in the mass-cancel share draws a mass cancel only 30% of the
+time and otherwise falls through to the phase-change and reference-change
+shares. A stream with ``control_percent`` 0 therefore still carries
+reference changes unless ``mass_percent`` is 0 too. The shares are left as
+they are, because every seeded stream of the test lists depends on them.
+
 The following table lists the components.
 
 .. table:: Testbench components
