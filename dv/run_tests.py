@@ -12,6 +12,9 @@ timeout=N.  Lines starting with # are comments.
 A test passes when the simulator exits 0, its log holds the line TEST PASSED
 and no line matches the failure pattern.  The simulator command comes from
 the environment (see tools/tools.mk), so this script names no tool.
+
+With --build-command the tests are grouped by file list and top, each group
+is built once, and its tests start as soon as its own build ends.
 """
 
 import argparse
@@ -23,11 +26,13 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 PASS_LINE = "TEST PASSED"
 DEFAULT_TIMEOUT = 300
+BUILD_TIMEOUT = 3600
 
 # Any line naming an error fails the test, whatever printed it. The
 # simulator's own report forms come from SIM_FAIL_PATTERN.
@@ -43,6 +48,7 @@ class Test:
         self.plusargs = plusargs
         self.timeout = timeout
         self.origin = origin
+        self.build_list = file_list
 
 
 def parse_lists(root, lists=None):
@@ -90,8 +96,27 @@ def parse_known_issues(root):
 
 
 def expand(template, test):
-    return template.format(list=test.file_list, top=test.top,
+    return template.format(list=test.file_list, top=test.top, build=test.build_list,
                            seed=test.seed, plusargs=" ".join(test.plusargs))
+
+
+def build_name(test):
+    return f"{Path(test.build_list).stem}-{test.top}"
+
+
+def longest_first(tests):
+    """Tests with the longest time limit start first, in list order otherwise."""
+    return sorted(tests, key=lambda test: -test.timeout)
+
+
+def order_builds(groups, first):
+    """Named builds first in the order given, then the largest groups."""
+    def rank(name):
+        for index, pattern in enumerate(first):
+            if fnmatch.fnmatchcase(name, pattern):
+                return (index, 0)
+        return (len(first), -len(groups[name]))
+    return sorted(groups, key=rank)
 
 
 def prepare_workdir(root, workdir):
@@ -155,6 +180,38 @@ def run_test(test, root, build, settings, build_check=False):
     return "pass", "", seconds
 
 
+def run_groups(args, selected, root, build, pool, run_one, report, lock):
+    """Build each group of tests once and queue its tests when the build ends."""
+    aliases = dict(text.split("=", 1) for text in args.build_alias)
+    groups = {}
+    for test in selected:
+        test.build_list = aliases.get(test.file_list, test.file_list)
+        groups.setdefault(build_name(test), []).append(test)
+    logs = build / "builds"
+    logs.mkdir(parents=True, exist_ok=True)
+    runs = []
+
+    def build_group(name):
+        tests = groups[name]
+        code, seconds = run_command(expand(args.build_command, tests[0]), root,
+                                    logs / f"{name}.log", BUILD_TIMEOUT)
+        with lock:
+            word = "BUILT" if code == 0 else "NOBUILD"
+            print(f"{word:8} {name:32} {seconds:7.1f} s", flush=True)
+        for test in longest_first(tests):
+            if code == 0:
+                runs.append(pool.submit(run_one, test))
+            else:
+                report(test, "build", f"no build ({logs / (name + '.log')})", 0.0)
+
+    first = [p for p in args.build_first.split(",") if p]
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.build_jobs)) as builder:
+        for future in [builder.submit(build_group, n) for n in order_builds(groups, first)]:
+            future.result()
+    for future in runs:
+        future.result()
+
+
 def simulator_settings():
     missing = [name for name in ("SIM_RUN", "SIM_BUILD", "SIM_FAIL_PATTERN")
                if not os.environ.get(name)]
@@ -175,6 +232,13 @@ def main():
     parser.add_argument("--list", action="store_true", help="list tests only")
     parser.add_argument("--tests", action="append",
                         help="test list to run instead of every dv/**/tests.list")
+    parser.add_argument("--build-command",
+                        help="command that builds the group of {build} and {top}")
+    parser.add_argument("--build-jobs", type=int, default=2, help="builds at once")
+    parser.add_argument("--build-first", default="",
+                        help="build names (list-top globs, comma separated) to start first")
+    parser.add_argument("--build-alias", action="append", default=[],
+                        help="LIST=OTHER runs the tests of LIST on the build of OTHER")
     args = parser.parse_args()
 
     root = args.root.resolve()
@@ -206,11 +270,10 @@ def main():
         else:
             print(f"known issue names no test: {name}")
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_test, t, root, build, settings): t for t in selected}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            status, detail, seconds = future.result()
+    lock = threading.Lock()
+
+    def report(test, status, detail, seconds):
+        with lock:
             results[test.name] = status
             if status != "pass" and test.name in known:
                 word = "KNOWN"
@@ -218,6 +281,16 @@ def main():
                 word = status.upper()
             note = f"  {detail}" if detail else ""
             print(f"{word:8} {test.name:32} {seconds:7.1f} s{note}", flush=True)
+
+    def run_one(test):
+        report(test, *run_test(test, root, build, settings))
+
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        if args.build_command:
+            run_groups(args, selected, root, build, pool, run_one, report, lock)
+        else:
+            for future in [pool.submit(run_one, t) for t in longest_first(selected)]:
+                future.result()
 
     passed = [n for n, s in results.items() if s == "pass"]
     known_failed = [n for n, s in results.items() if s != "pass" and n in known]
