@@ -91,6 +91,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT)
     parser.add_argument("--filter", default="*", help="globs separated by commas")
+    parser.add_argument("--first", default="", help="proofs to start first, globs separated by commas")
     args = parser.parse_args()
 
     build = (ROOT / args.build / "formal").resolve()
@@ -114,7 +115,11 @@ def main():
             print(f"{path.relative_to(ROOT)}: no mode or engine")
             failed.append(path.stem)
 
-    runnable = [p for p in proofs if details[p.stem] is not None]
+    # Named proofs start first, in the order given, so the longest end first
+    first = [pattern for pattern in args.first.split(",") if pattern]
+    rank = {p.stem: next((i for i, pattern in enumerate(first) if fnmatch.fnmatch(p.stem, pattern)),
+                         len(first)) for p in proofs}
+    runnable = sorted((p for p in proofs if details[p.stem] is not None), key=lambda p: rank[p.stem])
     print(f"{'proof':24} {'engine':16} {'mode':6} {'depth':10} {'result':8} {'seconds':>8}")
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
         futures = [pool.submit(run_proof, p, build, args.timeout) for p in runnable]
