@@ -168,18 +168,25 @@ def main():
     for error in errors:
         print(f"ERROR {error}")
 
-    # A mutant only counts as killed if its test passes on the clean tree
+    # A mutant only counts as killed if its test passes on the clean tree.
+    # The clean runs have a folder of their own, because make test may run
+    # the same tests at the same time.
     baseline = {}
+    seconds = {}
     names = sorted({r["test"] for r in rows if r["test"] in tests})
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
         for name, result in zip(names, pool.map(
-                lambda n: run_tests.run_test(tests[n], ROOT, ROOT / "build", settings), names)):
+                lambda n: run_tests.run_test(tests[n], ROOT, ROOT / "build" / "mutants" / "clean",
+                                             settings), names)):
             baseline[name] = result[0]
+            seconds[name] = result[2]
             if result[0] != "pass":
                 print(f"baseline {name}: {result[0]} {result[1]}")
 
+    # Mutants of the slowest tests start first
     results = {}
-    runnable = [r for r in rows if baseline.get(r["test"]) == "pass"]
+    runnable = sorted((r for r in rows if baseline.get(r["test"]) == "pass"),
+                      key=lambda r: -seconds[r["test"]])
     for row in rows:
         if row["test"] in baseline and row not in runnable:
             results[row["id"]] = ("untested", f"{row['test']} fails unmutated")
