@@ -46,24 +46,26 @@ PNR_WRAPPERS := $(basename $(notdir $(filter rtl/pnr/%,$(shell sed -e 's@//.*@@'
 # ----------------------------------------------------------------------------
 # Continuous integration
 # ----------------------------------------------------------------------------
-# Every step runs even after a failure. The test summary and one line of
-# step results close the log.
-CI_STEPS := lint elab test coverage formal mutants
+# Every step runs even after a failure. The tools are checked first, then
+# the other steps run side by side, each with its share of JOBS and its log
+# in build/ci/. The step times, the test summary and one line of step
+# results close the log.
+#
+# The proofs run at normal priority and the rest below it, so that the load
+# of the simulations cannot push a proof past FORMAL_TIMEOUT. Coverage holds
+# the longest chain of work, so it comes before the tests and mutants.
+ci_share = $(shell echo $$(( $(JOBS) * $(1) / 8 > 0 ? $(JOBS) * $(1) / 8 : 1 )))
+
+#             step      jobs               nice
+CI_STEPS := lint      \
+            elab      \
+            formal:$(call ci_share,3)      \
+            coverage:$(JOBS):5   \
+            test:$(call ci_share,4):10     \
+            mutants:$(call ci_share,3):10
 
 ci:
-	@passed=0; failed=0; rm -f $(BUILD)/test/summary.txt; \
-	for step in check-tools $(CI_STEPS); do \
-	  echo "=== make $$step"; \
-	  if $(MAKE) -k --no-print-directory $$step; then \
-	    passed=$$((passed + 1)); echo "=== make $$step passed"; \
-	  else \
-	    failed=$$((failed + 1)); echo "=== make $$step failed"; \
-	  fi; \
-	done; \
-	echo "=== test summary"; \
-	cat $(BUILD)/test/summary.txt || failed=$$((failed + 1)); \
-	echo "ci: $$passed passed, $$failed failed"; \
-	[ $$failed = 0 ]
+	@$(PYTHON) dv/run_ci.py --build $(BUILD) --make $(MAKE) check-tools $(CI_STEPS)
 
 check-tools:
 	@for command in verilator verilator_coverage slang eqy yosys sby $(TOOL_COMMANDS); do \
@@ -121,8 +123,9 @@ test-long:
 # The tests of make test run again under Verilator, with line, branch and
 # covergroup coverage. One build serves every test of a file list and top,
 # and at most two builds run at once because each can take several GB. The
-# full-size, four-lane and figure builds are left out, by list or by top
-# (doc/verification.rst, Coverage).
+# tests of a build start as soon as it ends, so the unit benches run while
+# the top-level build compiles. The full-size, four-lane and figure builds
+# are left out, by list or by top (doc/verification.rst, Coverage).
 COV_DIR        := $(BUILD)/coverage
 COV_LISTS      := dv/tests/tests.list $(sort $(wildcard dv/unit/*/tests.list))
 COV_SKIP       := dv/tests/hsm_tb_full.f dv/tests/hsm_tb_figures.f dv/tests/hsm_tb_l4.f
@@ -138,10 +141,16 @@ COV_BUILD_JOBS := $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
 COV_OPTIONS    := --binary --timing --assert --coverage-line --coverage-user \
                   -Wno-fatal -Wno-lint -Wno-style -j $(COV_BUILD_JOBS) dv/coverage/coverage.vlt
 
+# Longest builds first, named as <file list>-<top>
+COV_FIRST := hsm_tb-hsm_tb_top tb_lane-tb_lane tb_lane-tb_lane_small tb_lane-tb_lane_layout
+
 # The compiler takes most of the time. The unit benches build without
 # optimization, because their runs are short and one inlined test task
-# of the lane bench becomes a single function of 170,000 lines.
-cov_compile = -MAKEFLAGS 'OPT_FAST=$(if $(filter hsm_tb%,$(1)),-O1,-O0) OPT_SLOW=-O0 OPT_GLOBAL=-O1'
+# of the lane bench becomes a single function of 170,000 lines. The
+# Verilator runtime files are the same in every build, so they go through
+# ccache where it is installed.
+COV_CCACHE  := $(if $(shell command -v ccache),OBJCACHE=ccache)
+cov_compile = -MAKEFLAGS 'OPT_FAST=$(if $(filter hsm_tb%,$(1)),-O1,-O0) OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(COV_CCACHE)'
 
 # Verilator takes a parameter as -GNAME=VALUE, so each list is copied with
 # that spelling. The random-start list adds options of the simulator to
@@ -153,22 +162,27 @@ cov_list   = $(word 1,$(subst :, ,$(1)))
 cov_top    = $(word 2,$(subst :, ,$(1)))
 cov_name   = $(basename $(notdir $(call cov_list,$(1))))
 cov_binary = $(COV_DIR)/obj/$(call cov_name,$(1))-$(call cov_top,$(1))/V$(call cov_top,$(1))
-COV_BINARIES := $(foreach build,$(COV_BUILDS),$(call cov_binary,$(build)))
+COV_OWN_BUILDS := $(foreach build,$(COV_BUILDS),$(if $(COV_ALIAS_$(call cov_name,$(build))),,$(build)))
+COV_BINARIES   := $(foreach build,$(COV_OWN_BUILDS),$(call cov_binary,$(build)))
+COV_ALIASES    := $(foreach build,$(COV_BUILDS),$(if $(COV_ALIAS_$(call cov_name,$(build))),\
+  --build-alias $(call cov_list,$(build))=$(dir $(call cov_list,$(build)))$(COV_ALIAS_$(call cov_name,$(build))).f))
 
 # Each run finds its build by list and top, and leaves coverage.dat in its
 # own folder.
-COV_RUN := $(abspath $(COV_DIR))/obj/$$(basename {list} .f)-{top}/V{top} \
+COV_RUN := $(abspath $(COV_DIR))/obj/$$(basename {build} .f)-{top}/V{top} \
   +verilator+seed+{seed} +verilator+error+limit+1000 \
   $$(case {list} in *_random_start.f) echo +verilator+rand+reset+2;; esac) {plusargs}
+COV_BUILD := $(MAKE) --no-print-directory BUILD=$(BUILD) JOBS=$(JOBS) \
+  $(COV_DIR)/obj/$$(basename {build} .f)-{top}/V{top}
 
 .PHONY: coverage coverage-build FORCE
 coverage:
 	rm -rf $(COV_DIR)/test $(COV_DIR)/coverage.dat && mkdir -p $(COV_DIR)
 	@status=0; \
-	$(MAKE) --no-print-directory -j 2 coverage-build || status=1; \
 	SIM_RUN='$(COV_RUN)' SIM_BUILD=true SIM_FAIL_PATTERN='%(Error|Fatal)' \
 	  $(PYTHON) dv/run_tests.py --build $(COV_DIR) --jobs $(JOBS) --filter '$(COV_FILTER)' \
-	  > $(COV_DIR)/tests.log || status=1; \
+	  --build-command '$(COV_BUILD)' --build-jobs 2 --build-first '$(subst $(COV_SPACE),$(COV_COMMA),$(COV_FIRST))' \
+	  $(COV_ALIASES) > $(COV_DIR)/tests.log || status=1; \
 	grep -Ev '^PASS ' $(COV_DIR)/tests.log || true; \
 	verilator_coverage --write $(COV_DIR)/coverage.dat $(COV_DIR)/test/*/coverage.dat || status=1; \
 	verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat || status=1; \
@@ -177,22 +191,18 @@ coverage:
 	  --missed $(COV_DIR)/missed.txt || status=1; \
 	exit $$status
 
-coverage-build: $(COV_BINARIES)
+coverage-build:
+	$(MAKE) --no-print-directory -j 2 $(COV_BINARIES)
 
 define COV_BUILD_RULE
-$(call cov_binary,$(1)): $(if $(COV_ALIAS_$(call cov_name,$(1))),$(call cov_binary,$(COV_ALIAS_$(call cov_name,$(1))).f:$(call cov_top,$(1))),FORCE)
-ifeq ($(COV_ALIAS_$(call cov_name,$(1))),)
+$(call cov_binary,$(1)): FORCE
 	mkdir -p $$(@D)
 	sed -E 's/^-G[[:space:]]+/-G/' $(call cov_list,$(1)) > $$(@D)/files.f
 	verilator $(COV_OPTIONS) $(call cov_compile,$(call cov_name,$(1))) \
 	  --top-module $(call cov_top,$(1)) -f $$(@D)/files.f \
 	  -Mdir $$(@D) > $$(@D)/build.log 2>&1 || { tail -n 20 $$(@D)/build.log; exit 1; }
-else
-	mkdir -p $$(@D)
-	ln -sf $$(abspath $$<) $$@
-endif
 endef
-$(foreach build,$(COV_BUILDS),$(eval $(call COV_BUILD_RULE,$(build))))
+$(foreach build,$(COV_OWN_BUILDS),$(eval $(call COV_BUILD_RULE,$(build))))
 
 # ----------------------------------------------------------------------------
 # Formal proofs
@@ -200,10 +210,11 @@ $(foreach build,$(COV_BUILDS),$(eval $(call COV_BUILD_RULE,$(build))))
 # Every dv/formal/*/*.sby runs into build/formal/<name>/. make formal P=name
 # runs one proof, P takes globs separated by commas.
 FORMAL_TIMEOUT ?= 1200
+FORMAL_FIRST   := merger,seq_bound
 
 formal:
 	$(PYTHON) dv/formal/run.py --build $(BUILD) --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT) \
-	  $(if $(P),--filter '$(P)')
+	  --first '$(FORMAL_FIRST)' $(if $(P),--filter '$(P)')
 
 # ----------------------------------------------------------------------------
 # Mutants
