@@ -19,8 +19,11 @@ is built once, and its tests start as soon as its own build ends.
 
 import argparse
 import concurrent.futures
+import contextlib
+import fcntl
 import fnmatch
 import os
+import random
 import re
 import shutil
 import signal
@@ -129,7 +132,48 @@ def prepare_workdir(root, workdir):
             (workdir / entry.name).symlink_to(entry.resolve())
 
 
+class Slots:
+    """Slots of the machine shared by every runner of one CI run.
+
+    Each slot is a lock file in the folder named by CI_SLOT_DIR, and CI_SLOT_COUNT
+    gives their number. Without CI_SLOT_DIR every command starts at once.
+    """
+
+    def __init__(self):
+        folder = os.environ.get("CI_SLOT_DIR")
+        count = int(os.environ.get("CI_SLOT_COUNT", "0") or 0)
+        self.paths = [Path(folder) / f"slot{n}" for n in range(count)] if folder else []
+
+    @contextlib.contextmanager
+    def held(self):
+        if not self.paths:
+            yield
+            return
+        while True:
+            for path in random.sample(self.paths, len(self.paths)):
+                handle = os.open(path, os.O_CREAT | os.O_RDWR)
+                try:
+                    fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                except BlockingIOError:
+                    os.close(handle)
+                    continue
+                try:
+                    yield
+                finally:
+                    os.close(handle)
+                return
+            time.sleep(0.2 + random.random())
+
+
+SLOTS = Slots()
+
+
 def run_command(command, workdir, log, timeout):
+    with SLOTS.held():
+        return run_held(command, workdir, log, timeout)
+
+
+def run_held(command, workdir, log, timeout):
     started = time.monotonic()
     with open(log, "w") as out:
         process = subprocess.Popen(command, shell=True, cwd=workdir,
