@@ -47,25 +47,28 @@ PNR_WRAPPERS := $(basename $(notdir $(filter rtl/pnr/%,$(shell sed -e 's@//.*@@'
 # Continuous integration
 # ----------------------------------------------------------------------------
 # Every step runs even after a failure. The tools are checked first, then
-# the other steps run side by side, each with its share of JOBS and its log
-# in build/ci/. The step times, the test summary and one line of step
-# results close the log.
+# the other steps run side by side, each with its log in build/ci/. The
+# simulations and coverage builds of all steps share CI_SLOTS places, and
+# the proofs run beside them on their own FORMAL share. The step times, the
+# test summary and one line of step results close the log.
 #
-# The proofs run at normal priority and the rest below it, so that the load
-# of the simulations cannot push a proof past FORMAL_TIMEOUT. Coverage holds
-# the longest chain of work, so it comes before the tests and mutants.
+# The proofs run at normal priority and the rest just below it, so that the
+# load of the other steps cannot push a proof past FORMAL_TIMEOUT. A larger
+# gap starved the simulations on a busy machine until their own time limits
+# ran out.
 ci_share = $(shell echo $$(( $(JOBS) * $(1) / 8 > 0 ? $(JOBS) * $(1) / 8 : 1 )))
+CI_SLOTS := $(call ci_share,6)
 
-#             step      jobs               nice
-CI_STEPS := lint      \
-            elab      \
-            formal:$(call ci_share,3)      \
-            coverage:$(JOBS):5   \
-            test:$(call ci_share,4):10     \
-            mutants:$(call ci_share,3):10
+# Each step as name:jobs:nice
+CI_STEPS := lint:2 \
+            elab \
+            formal:$(call ci_share,3):0 \
+            coverage:$(JOBS):2 \
+            test:$(JOBS):2 \
+            mutants:$(JOBS):2
 
 ci:
-	@$(PYTHON) dv/run_ci.py --build $(BUILD) --make $(MAKE) check-tools $(CI_STEPS)
+	@$(PYTHON) dv/run_ci.py --build $(BUILD) --make $(MAKE) --slots $(CI_SLOTS) check-tools $(CI_STEPS)
 
 check-tools:
 	@for command in verilator verilator_coverage slang eqy yosys sby $(TOOL_COMMANDS); do \
@@ -82,8 +85,11 @@ versions:
 # binds and checker ports are checked too. Waivers live in lint/.
 LINT_FILES := -f $(MACRO_LIST) -f $(RTL_LIST) -f $(CHK_LIST)
 
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
-      $(addprefix lint-pnr-,$(PNR_WRAPPERS))
+LINT_TARGETS := $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
+                $(addprefix lint-pnr-,$(PNR_WRAPPERS))
+
+lint:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget $(LINT_TARGETS)
 
 $(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
 	verilator --lint-only -Wall --timing --top-module $(TOP) \

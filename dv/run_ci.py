@@ -6,6 +6,8 @@
 
 The first step runs alone, then the others run at once, each with its own
 log in build/ci/. A step is given as name, name:jobs or name:jobs:nice.
+With --slots the runners of all steps share that many places for their
+simulations and builds.
 """
 
 import argparse
@@ -72,12 +74,19 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--build", default="build")
     parser.add_argument("--make", default=os.environ.get("MAKE", "make"))
+    parser.add_argument("--slots", type=int, default=0,
+                        help="simulations and builds at once over all steps, 0 for no limit")
     parser.add_argument("steps", nargs="+", help="first step, then the steps run together")
     args = parser.parse_args()
 
     build = (ROOT / args.build).resolve()
     log_dir = build / "ci"
     log_dir.mkdir(parents=True, exist_ok=True)
+    if args.slots:
+        slots = log_dir / "slots"
+        slots.mkdir(exist_ok=True)
+        os.environ["CI_SLOT_DIR"] = str(slots)
+        os.environ["CI_SLOT_COUNT"] = str(args.slots)
     summary = build / "test" / "summary.txt"
     summary.unlink(missing_ok=True)
     steps = [Step(text) for text in args.steps]
