@@ -15,7 +15,11 @@ TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr --version; eqcheck -
 # ----------------------------------------------------------------------------
 # The runner fills in {list} {top} {seed} {plusargs}. Assertions are on by
 # default, and $error, $fatal or a failed assertion gives exit code 1.
-SIM_RUN          := poppy sim -f {list} --top {top} --seed {seed} {plusargs}
+# SIM_THREADS caps the threads of one run. make ci sets it to 1, because a
+# run on every core leaves each proof a small share of a loaded machine for
+# the same processor time.
+SIM_THREADS      ?=
+SIM_RUN          := poppy sim $(if $(SIM_THREADS),--threads $(SIM_THREADS) )-f {list} --top {top} --seed {seed} {plusargs}
 SIM_BUILD        := poppy sim --lint-only -f {list} --top {top}
 
 # Runtime reports start with ERROR: or FATAL:, other errors read [file:line:] error:
