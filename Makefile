@@ -68,7 +68,8 @@ CI_STEPS := lint:2 \
             mutants:$(JOBS):2
 
 ci:
-	@$(PYTHON) dv/run_ci.py --build $(BUILD) --make $(MAKE) --slots $(CI_SLOTS) check-tools $(CI_STEPS)
+	@SIM_THREADS=1 $(PYTHON) dv/run_ci.py --build $(BUILD) --make $(MAKE) --slots $(CI_SLOTS) \
+	  check-tools $(CI_STEPS)
 
 check-tools:
 	@for command in verilator verilator_coverage slang eqy yosys sby $(TOOL_COMMANDS); do \
