@@ -15,12 +15,13 @@ TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr --version; eqcheck -
 # ----------------------------------------------------------------------------
 # The runner fills in {list} {top} {seed} {plusargs}. Assertions are on by
 # default, and $error, $fatal or a failed assertion gives exit code 1.
-# SIM_THREADS caps the threads of one run. make ci sets it to 1, because a
-# run on every core leaves each proof a small share of a loaded machine for
-# the same processor time.
+# SIM_THREADS caps the simulation and build threads of one run. make ci
+# sets it to 1, because on a loaded machine the extra build threads spin
+# and about double the processor time of a short test.
 SIM_THREADS      ?=
-SIM_RUN          := poppy sim $(if $(SIM_THREADS),--threads $(SIM_THREADS) )-f {list} --top {top} --seed {seed} {plusargs}
-SIM_BUILD        := poppy sim --lint-only -f {list} --top {top}
+SIM_THREAD_CAP   := $(if $(SIM_THREADS),--threads $(SIM_THREADS) --build-threads $(SIM_THREADS) )
+SIM_RUN          := poppy sim $(SIM_THREAD_CAP)-f {list} --top {top} --seed {seed} {plusargs}
+SIM_BUILD        := poppy sim $(SIM_THREAD_CAP)--lint-only -f {list} --top {top}
 
 # Runtime reports start with ERROR: or FATAL:, other errors read [file:line:] error:
 SIM_FAIL_PATTERN := ^(ERROR|FATAL):|^[^ ]+:([0-9]+:)? error:|assertion failed
