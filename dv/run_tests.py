@@ -145,7 +145,7 @@ class Slots:
         self.paths = [Path(folder) / f"slot{n}" for n in range(count)] if folder else []
 
     @contextlib.contextmanager
-    def held(self):
+    def held(self, eager=False):
         if not self.paths:
             yield
             return
@@ -162,14 +162,15 @@ class Slots:
                 finally:
                     os.close(handle)
                 return
-            time.sleep(0.2 + random.random())
+            # An eager command asks more often, so it takes the next free slot
+            time.sleep(0.05 if eager else 0.2 + random.random())
 
 
 SLOTS = Slots()
 
 
-def run_command(command, workdir, log, timeout):
-    with SLOTS.held():
+def run_command(command, workdir, log, timeout, eager=False):
+    with SLOTS.held(eager):
         return run_held(command, workdir, log, timeout)
 
 
@@ -238,7 +239,7 @@ def run_groups(args, selected, root, build, pool, run_one, report, lock):
     def build_group(name):
         tests = groups[name]
         code, seconds = run_command(expand(args.build_command, tests[0]), root,
-                                    logs / f"{name}.log", BUILD_TIMEOUT)
+                                    logs / f"{name}.log", BUILD_TIMEOUT, eager=True)
         with lock:
             word = "BUILT" if code == 0 else "NOBUILD"
             print(f"{word:8} {name:32} {seconds:7.1f} s", flush=True)
