@@ -183,10 +183,12 @@ def main():
             if result[0] != "pass":
                 print(f"baseline {name}: {result[0]} {result[1]}")
 
-    # Mutants of the slowest tests start first
+    # Mutants that need an equivalence proof start first, because the proof
+    # takes longer than any test, then those of the slowest tests
     results = {}
+    proofs = read_reasons(EQUIVALENT)
     runnable = sorted((r for r in rows if baseline.get(r["test"]) == "pass"),
-                      key=lambda r: -seconds[r["test"]])
+                      key=lambda r: (r["id"] not in proofs, -seconds[r["test"]]))
     for row in rows:
         if row["test"] in baseline and row not in runnable:
             results[row["id"]] = ("untested", f"{row['test']} fails unmutated")
