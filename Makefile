@@ -49,13 +49,15 @@ PNR_WRAPPERS := $(basename $(notdir $(filter rtl/pnr/%,$(shell sed -e 's@//.*@@'
 # Every step runs even after a failure. The tools are checked first, then
 # the other steps run side by side, each with its log in build/ci/. The
 # simulations and coverage builds of all steps share CI_SLOTS places, and
-# the proofs run beside them on their own FORMAL share. The step times, the
+# the proofs run beside them on three of every eight jobs. The step times, the
 # test summary and one line of step results close the log.
 #
-# The proofs run at normal priority and the rest just below it, so that the
-# load of the other steps cannot push a proof past FORMAL_TIMEOUT. A larger
-# gap starved the simulations on a busy machine until their own time limits
-# ran out.
+# The proofs run at normal priority, and so do the mutants, whose
+# equivalence proofs have a time limit of their own. Coverage runs at nice 3
+# and the tests at nice 5, so that their load cannot push a proof past its
+# limit. With every simulation at nice 2 the merger proof ended 54 s short
+# of FORMAL_TIMEOUT on a busy machine, and at nice 10 with multi-threaded
+# simulations the tests ran past their own time limits.
 ci_share = $(shell echo $$(( $(JOBS) * $(1) / 8 > 0 ? $(JOBS) * $(1) / 8 : 1 )))
 CI_SLOTS := $(call ci_share,6)
 
@@ -63,9 +65,9 @@ CI_SLOTS := $(call ci_share,6)
 CI_STEPS := lint:2 \
             elab \
             formal:$(call ci_share,3):0 \
-            coverage:$(JOBS):2 \
-            test:$(JOBS):2 \
-            mutants:$(JOBS):2
+            coverage:$(JOBS):3 \
+            test:$(JOBS):5 \
+            mutants:$(JOBS):0
 
 ci:
 	@SIM_THREADS=1 $(PYTHON) dv/run_ci.py --build $(BUILD) --make $(MAKE) --slots $(CI_SLOTS) \
