@@ -174,13 +174,25 @@ def run_command(command, workdir, log, timeout, eager=False):
         return run_held(command, workdir, log, timeout)
 
 
+def keep_priority():
+    """Give the new session's scheduling group the nice value of this process.
+
+    Linux schedules each session as a group of its own where autogroups are
+    on, and the nice value of a process then only counts inside its group.
+    """
+    try:
+        Path("/proc/self/autogroup").write_text(f"{os.nice(0)}\n")
+    except OSError:
+        pass
+
+
 def run_held(command, workdir, log, timeout):
     started = time.monotonic()
     with open(log, "w") as out:
         process = subprocess.Popen(command, shell=True, cwd=workdir,
                                    stdout=out, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL,
-                                   start_new_session=True)
+                                   start_new_session=True, preexec_fn=keep_priority)
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:

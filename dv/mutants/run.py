@@ -76,7 +76,8 @@ def prove_equivalent(row, copy, jobs):
     (work / "equiv.eqy").write_text(config)
     try:
         result = subprocess.run(["eqy", "-f", "equiv.eqy", "-j", str(jobs), "-d", "proof"],
-                                cwd=work, capture_output=True, text=True, timeout=PROOF_SECONDS)
+                                cwd=work, capture_output=True, text=True, timeout=PROOF_SECONDS,
+                                start_new_session=True, preexec_fn=run_tests.keep_priority)
     except subprocess.TimeoutExpired:
         return False, "equivalence proof timed out"
     except FileNotFoundError:
