@@ -17,6 +17,7 @@ import fnmatch
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -70,17 +71,22 @@ def run_proof(path, build, timeout):
         shutil.rmtree(work)
     log = build / f"{name}.log"
     start = time.monotonic()
+    # Each proof is a session of its own, so that it is scheduled as a group
+    # of its own beside the simulations rather than sharing one with them
     with open(log, "w") as output:
+        process = subprocess.Popen(["sby", "-f", "-d", str(work), str(path.relative_to(ROOT))],
+                                   cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
+                                   env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
         try:
-            subprocess.run(["sby", "-f", "-d", str(work), str(path.relative_to(ROOT))],
-                           cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
-                           timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
+            process.wait(timeout=timeout)
             status_file = work / "status"
             if status_file.exists() and status_file.read_text().split():
                 result = status_file.read_text().split()[0]
             else:
                 result = "NO_STATUS"
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             result = "TIMEOUT"
     return name, result, time.monotonic() - start
 
