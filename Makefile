@@ -55,9 +55,10 @@ PNR_WRAPPERS := $(basename $(notdir $(filter rtl/pnr/%,$(shell sed -e 's@//.*@@'
 # The proofs run at normal priority, and so do the mutants, whose
 # equivalence proofs have a time limit of their own. Coverage runs at nice 3
 # and the tests at nice 5, so that their load cannot push a proof past its
-# limit. With every simulation at nice 2 the merger proof ended 54 s short
-# of FORMAL_TIMEOUT on a busy machine, and at nice 10 with multi-threaded
-# simulations the tests ran past their own time limits.
+# limit. Every step, proof and simulation is a session of its own, and its
+# scheduling group takes its nice value, because with autogroups on a nice
+# value alone only counts inside its group. Before that the merger proof
+# got a tenth of a core and ran past FORMAL_TIMEOUT.
 ci_share = $(shell echo $$(( $(JOBS) * $(1) / 8 > 0 ? $(JOBS) * $(1) / 8 : 1 )))
 CI_SLOTS := $(call ci_share,6)
 

@@ -12,6 +12,7 @@ simulations and builds.
 
 import argparse
 import os
+import signal
 import subprocess
 import sys
 import time
@@ -31,6 +32,19 @@ class Step:
         self.cpu = 0.0
 
 
+def lower_priority(nice):
+    """Lower the priority of the step and of its session's scheduling group.
+
+    Where Linux runs autogroups, every session is a group of its own and a
+    nice value counts only inside its group, so the group takes it too.
+    """
+    os.nice(nice)
+    try:
+        Path("/proc/self/autogroup").write_text(f"{nice}\n")
+    except OSError:
+        pass
+
+
 def start(step, make, log_dir):
     command = [make, "--no-print-directory", "-k", step.name]
     if step.jobs:
@@ -38,8 +52,8 @@ def start(step, make, log_dir):
     log = open(log_dir / f"{step.name}.log", "w")
     process = subprocess.Popen(
         command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-        stdin=subprocess.DEVNULL,
-        preexec_fn=(lambda: os.nice(step.nice)) if step.nice else None)
+        stdin=subprocess.DEVNULL, start_new_session=True,
+        preexec_fn=lambda: lower_priority(step.nice))
     log.close()
     step.started = time.monotonic()
     return process
@@ -62,12 +76,18 @@ def run(steps, make, log_dir):
     for step in steps:
         process = start(step, make, log_dir)
         running[process.pid] = (step, process)
-    while running:
-        pid, status, usage = os.wait4(-1, 0)
-        if pid in running:
-            step, process = running.pop(pid)
-            process.returncode = os.waitstatus_to_exitcode(status)
-            finish(step, status, usage, log_dir)
+    try:
+        while running:
+            pid, status, usage = os.wait4(-1, 0)
+            if pid in running:
+                step, process = running.pop(pid)
+                process.returncode = os.waitstatus_to_exitcode(status)
+                finish(step, status, usage, log_dir)
+    except KeyboardInterrupt:
+        # The steps are sessions of their own and miss the terminal's signal
+        for pid in running:
+            os.killpg(pid, signal.SIGTERM)
+        raise
 
 
 def main():
