@@ -498,7 +498,11 @@ counts neither. ``make coverage`` builds the testbench once for each file
 list and top named in the test lists, with line, branch and covergroup
 coverage on, and runs every test with the seed and plusargs that ``make
 test`` gives it, up to ``JOBS`` at a time. At most two builds run at once,
-because a build of the whole engine takes several GB. Verilator draws its
+because a build of the whole engine takes several GB. The top-level build
+and the three lane builds start first, and the tests of each build start as
+soon as it ends, so the unit benches run while the top level compiles. The
+Verilator runtime files are the same in every build and are compiled
+through ccache where it is installed. Verilator draws its
 own random values from the seed, so a test runs a different stream here
 than in the simulator. The coverage files of all runs are merged by
 ``verilator_coverage`` into ``build/coverage/coverage.dat``, which
@@ -589,7 +593,9 @@ the top ``tb_lane_full`` have since been left out, as the other full-size
 builds are. The step took 25 minutes, builds included. A second run on a
 fresh clone without them passed 180 of its 181 tests, with
 ``order_store_large`` failing as listed, gave the same figures and took 23
-minutes.
+minutes. Run B of ``make ci`` (Continuous Integration, Run times) gave the
+same figures and result again, with the coverage step beside the others
+taking 843 s.
 
 .. table:: Coverage of the RTL (``make coverage``)
 
@@ -1472,3 +1478,126 @@ lanes. The following table gives the runs made so far.
 
 All five pass, with the counts above, on the RTL as committed here, as do
 the other seven runs of ``make test-long``.
+
+Continuous Integration
+======================
+
+``make ci`` checks that its tools are on the path and then runs lint,
+elaboration, the tests, coverage, the proofs and the mutants side by side,
+because no step reads the results of another. Every step runs to its end
+even when another fails. Each step writes its log to
+``build/ci/<step>.log``, which is printed whole when the step ends, and its
+wall and processor time to ``build/ci/times.txt``. The log closes with the
+step times, the test summary and the line ``ci: N passed, N failed``.
+``.ci/run`` installs the packages (ccache among them) on a fresh machine
+and then calls ``make ci``.
+
+Schedule
+--------
+
+The tests, the coverage builds and runs and the mutant runs share six
+slots (``CI_SLOTS``), lock files in ``build/ci/slots/``. A command takes a
+slot before it starts and its time limit counts from then, so at most six
+of them run at once however many jobs each step has. A coverage build holds
+one slot while it compiles with ``JOBS``/2 jobs, and it takes the next free
+slot ahead of the waiting tests. The proofs take no slot and run three at a
+time. Within each step the longest work starts first. The following table
+gives the share, priority and order of each step for ``JOBS`` = 8.
+
+.. table:: Steps of ``make ci``
+
+   ========= ====== ==== ===================================================
+   Step      Jobs   Nice Started first
+   ========= ====== ==== ===================================================
+   lint      2      0    none
+   elab      1      0    none
+   formal    3      0    ``merger``, then ``seq_bound`` (``FORMAL_FIRST``)
+   coverage  8      3    ``hsm_tb.f`` build, then the three lane builds, and
+                         in each build the tests with the longest time limit
+   test      8      5    tests with the longest time limit
+   mutants   8      0    mutants listed in ``dv/mutants/equivalent.txt``,
+                         then those whose clean test ran longest
+   ========= ====== ==== ===================================================
+
+The priorities protect the time limits. A proof that runs past
+``FORMAL_TIMEOUT`` (1,200 s) fails, and so does a mutant equivalence proof
+past its own 1,200 s, so both run at normal priority and the simulations of
+coverage and the tests run below them. The machine schedules every session
+as a group of its own (Linux autogroups), and a nice value counts only
+inside its group. Each step, each proof and each simulation or build is
+therefore started as a session of its own, and its group takes the nice
+value of its step. Without this the proofs shared the group of the whole
+CI run while every simulation had a group of its own, and in one run the
+merger and ``seq_bound`` proofs got about a tenth of a core each (see Run
+times).
+
+The simulator runs each test with one simulation and one build thread
+(``SIM_THREADS`` = 1). With its default threads a run kept all eight busy
+on the loaded machine, and ``top_smoke_types`` took 16 s of processor time
+against 7 to 9 s with one build thread. The mutant step runs the clean
+tests in ``build/mutants/clean/``, so that it never shares a folder with
+``make test``.
+
+Run times
+---------
+
+The aim is a CI run of half an hour. The serial schedule took 55 minutes
+in one run of ``.ci/run`` on a fresh clone, of which coverage took about
+25, the proofs about 10 and the mutants about 9. Each run below is one
+``make ci`` on a fresh clone with an empty home folder, so ccache started
+empty, on the 8-core build machine while other users' jobs ran beside it.
+The wall times depend on that load, and the processor times much less.
+Package installation by ``.ci/run`` is not included.
+
+The following table gives the step times of two runs. Run A differed
+from the schedule above in four ways. The steps and proofs shared the
+session of the CI run, every simulation ran at nice 2, a coverage build
+waited for its slot like a test, and the mutants started in the order of
+their clean test times alone. Run B had the
+schedule as committed. Both passed every step. In each, 201 tests
+passed and ``top_sram_accesses`` failed as listed, 180 of 181 coverage runs
+passed with ``order_store_large`` failing as listed, 12 of 12 proofs passed
+and the 40 mutant rows gave 36 killed, 3 proved equivalent and 1 waived.
+
+.. table:: Step times of ``make ci`` on a fresh clone
+
+   ========= ========== ========= ========== =========
+   Step      A wall (s) A CPU (s) B wall (s) B CPU (s)
+   ========= ========== ========= ========== =========
+   lint      647        204       129        162
+   elab      137        13        12         10
+   formal    1,147      950       356        743
+   coverage  1,174      3,523     843        2,893
+   test      434        1,643     823        1,302
+   mutants   1,409      688       1,139      478
+   make ci   1,409      7,021     1,139      5,589
+   ========= ========== ========= ========== =========
+
+The best run, B, took 18 minutes 59 s, which meets the aim. In both runs
+the mutant step ended last, because the equivalence proof of m033 starts
+only after the clean tests and the mutant's own test and then takes
+several minutes. The top-level coverage build (``hsm_tb.f``) took 526 s of
+run B and its tests followed, so coverage holds the next longest chain.
+
+The following table gives the proofs that took longest, against
+``FORMAL_TIMEOUT``. The other eight took under 60 s each in run B.
+
+.. table:: Longest proofs under ``make ci``
+
+   ============== ======== ======== =========
+   Proof          A (s)    B (s)    Limit (s)
+   ============== ======== ======== =========
+   merger         1,146    356      1,200
+   seq_bound      1,025    169      1,200
+   order_store    365      40       1,200
+   seq_floor      311      42       1,200
+   ============== ======== ======== =========
+
+A run between A and B had the priorities of the table but not the
+separate sessions, and ran beside another job of about 40 simulator
+threads. Its merger and ``seq_bound`` proofs were given about a tenth of a
+core each and ran past ``FORMAL_TIMEOUT``, so its formal step failed, and
+the run was stopped during its mutant step. The separate sessions were
+added because of it. The proof margin of run B was measured while the
+machine carried less outside load, and the wall times of every step still
+depend on that load.
