@@ -229,6 +229,8 @@ formal:
 # ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
+# make mutants M=name runs the rows whose id or unit matches, M takes globs
+# separated by commas. A filter that matches no row fails.
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) $(if $(M),--filter '$(M)')
 

@@ -153,16 +153,17 @@ def run_mutant(row, tests, settings):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--filter", help="glob on mutant ids or units")
+    parser.add_argument("--filter", help="globs on mutant ids or units, separated by commas")
     args = parser.parse_args()
 
     rows = read_table()
     if args.filter:
-        rows = [r for r in rows if fnmatch.fnmatchcase(r["id"], args.filter)
-                or fnmatch.fnmatchcase(r["unit"], args.filter)]
+        globs = [g for g in args.filter.split(",") if g]
+        rows = [r for r in rows if any(fnmatch.fnmatchcase(r["id"], g)
+                                       or fnmatch.fnmatchcase(r["unit"], g) for g in globs)]
     if not rows:
         print("mutants: no rows to run")
-        return 0
+        return 1
     waivers = read_waivers()
     settings = run_tests.simulator_settings()
     tests, errors = run_tests.parse_lists(ROOT)
