@@ -445,27 +445,37 @@ is enabled, because the enable rises in the first cycle.
 Implementation
 ==============
 
-The unit was synthesized by ``make synth
-SYNTH_UNITS='hsm_csr:1 hsm_ingress:16'`` at full size, with the port
-budgets of ``syn/hsm_unit.sdc`` and the 1,667 ps clock. The following table
-gives one instance. The slack before repair takes wires by fan-out alone,
-and the estimate is the synthesis estimate of the layout.
+The unit was synthesized by ``make synth`` on the release tree, at full
+size, with the port budgets of ``syn/hsm_unit.sdc`` and the 1,667 ps
+clock. The following table gives one instance. The slack before repair
+takes wires by fan-out alone, and the estimate is the synthesis estimate of
+the layout.
 
 .. table:: Synthesis of hsm_ingress, slow corner, 600 MHz
 
    ================================== =====================================
    Figure                             Value
    ================================== =====================================
-   Worst slack before repair          +63 ps (check-stage timestamp to the
-                                      FIFO entry)
-   Slack, layout estimate             +57 ps
+   Worst slack before repair          0 ps at the enable latch of
+                                      ``u_control_gate``, which borrows
+                                      time, and +47 ps at a flop (session
+                                      RAM read to ``push_limit_low`` of the
+                                      throttle)
+   Slack, layout estimate             +55 ps
    Total negative slack               0
-   Cells                              10,926
-   Flops                              2,520
-   Area                               6,075 µm²
+   Cells                              10,923
+   Flops                              2,529
+   Area                               6,078 µm²
    Macros                             2 × 256 × 32 RAM, 14 × 128 × 64
                                       register file (12 for the FIFO)
    ================================== =====================================
+
+Synthesis holds ``hsm_clock_gate`` as its latch model in this run. The
+enables of the control and throttle valid gates arrive after the latch
+opens, so the report gives those latches a slack of 0 with the time
+borrowed from the low phase of the clock. Before the last round of RTL
+changes, which added the gates on flag groups, the worst slack was +63 ps,
+from the check-stage timestamp to the FIFO entry.
 
 Synthesis is timing driven and trades the spare time of a path that meets
 the clock for area, so small changes elsewhere in the unit move the worst

@@ -306,20 +306,27 @@ after a formation is prepared for both cases before the decision settles.
 
 ``make synth`` builds the writer alone at full size, at the slow corner
 and 600 MHz before layout, with 30 percent of the period for each port.
-The following table gives the result.
+The following table gives the result on the release tree.
 
 .. table:: Synthesis at full size (``make synth``)
 
    ====================== ==================================================
    Item                   Value
    ====================== ==================================================
-   Cells                  6,185
-   Registers              1,516
-   Worst setup slack      +121 ps before repair, into the precomputed upper
-                          half of the committed pointer
-   Layout estimate        +168 ps, from the ring size into the consumer
-                          limit sum
+   Cells                  6,173
+   Registers              1,517
+   Worst setup slack      +2 ps before repair, from the ring base port
+                          (``jrn_base``) into ``consumer``
+   Layout estimate        +166 ps, from the burst table head into the
+                          committed pointer
    ====================== ==================================================
+
+Before the last round of RTL changes (bus hold registers, clock gates on
+flag groups and the file splits) the same run met by 121 ps before repair,
+into the precomputed upper half of the committed pointer. The port path
+now sets the worst slack. It starts at 500 ps under the port
+budget, while in the engine the ring base comes from a register of the
+register block.
 
 In the whole engine at the one-lane size, as ``make pnr`` synthesizes it,
 the writer meets the clock by 65 ps before repair. With the group state

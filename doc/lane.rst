@@ -838,7 +838,8 @@ of the lane.
 
 The following table gives the full-size lane synthesized as ``make synth
 SYNTH_UNITS=hsm_lane:4`` runs it, before the changes, after those up to the
-RAM macro inputs, and after all of them. Slacks before repair use ideal
+RAM macro inputs, and after all of them in the ``make synth`` run of the
+release tree. Slacks before repair use ideal
 clocks and fan-out wires, and the estimate is the layout estimate of the
 synthesis log. All columns hold the instrument table copy in flops (10,794
 registers).
@@ -846,24 +847,26 @@ registers).
 .. table:: Full-size lane alone
 
    ========================= ================ ================ ================
-   Quantity                  Before           Macro inputs     After
+   Quantity                  Before           Macro inputs     Release tree
    ========================= ================ ================ ================
-   Cells                     945,535          964,431          922,014
-   Registers                 200,283          200,226          200,306
-   Area                      1,091,116 µm²    1,088,726 µm²    1,092,552 µm²
-   Worst slack before repair −1,502 ps        −17 ps           +39 ps
+   Cells                     945,535          964,431          922,179
+   Registers                 200,283          200,226          200,352
+   Area                      1,091,116 µm²    1,088,726 µm²    1,093,628 µm²
+   Worst slack before repair −1,502 ps        −17 ps           +29 ps
    Total negative slack      −2,419,564 ps    −757 ps          0 ps
-   Layout estimate           Met, 4 ps spare  Met, 60 ps spare Met, 58 ps spare
+   Layout estimate           Met, 4 ps spare  Met, 60 ps spare Met, 28 ps spare
    ========================= ================ ================ ================
 
 With the changes up to the RAM macro inputs, 68 endpoints still failed by
 17 ps at worst. They were flags of the slot valid rows, whose row enables
 followed the set request from the matcher state through the unbuffered
 fan-out of 256 rows, and seven bitmap clock-gate latches ended at zero
-slack. No endpoint fails after all the changes. The worst path runs from
-the pending flag clear through the row read to the held flag row. The
-latest path of the layout estimate runs in the uncross gather from the
-visible sums to its FIFO. Layout was not run.
+slack. No endpoint fails after all the changes. On the release tree the
+worst path runs from the scan word of the cancel engine into the scan bits
+of the order store (``scan_bits``), and the latest path of the layout
+estimate runs in the uncross from ``used`` to ``left_done``. The first
+run after all the changes met by 39 ps before repair and by 58 ps in the
+estimate. The full-size lane was not laid out.
 
 Layout
 ======

@@ -303,24 +303,31 @@ of the top-level random matching test on one and four lanes, with ACTIVITY
 cleared to a random value and set again 60 times during 3,000 messages,
 passed its scoreboard.
 
-The block was synthesized by ``make synth
-SYNTH_UNITS='hsm_csr:1 hsm_ingress:16'`` (slow corner, ``syn/hsm_unit.sdc``,
-1,667 ps clock). The following table gives the result.
+The block was synthesized by ``make synth`` on the release tree (slow
+corner, ``syn/hsm_unit.sdc``, 1,667 ps clock). The following table gives
+the result.
 
 .. table:: Synthesis of hsm_csr
 
    ========================== ===================
    Figure                     Value
    ========================== ===================
-   Cells                      44,746
-   Registers                  9,677
-   Area                       6,044.3 um2
-   Worst slack before repair  +66 ps
+   Cells                      45,669
+   Registers                  9,904
+   Area                       6,155.6 um2
+   Worst slack before repair  0 ps at a latch,
+                              +66 ps at a flop
    Slack, layout estimate     +108 ps
    ========================== ===================
 
+The worst endpoints are the enable latches of the resting count gates of
+lanes 0 and 2 (``u_resting_gate``), whose enables arrive from the
+``lane_resting`` inputs after the latch opens. The report gives a latch
+that borrows time a slack of 0, and synthesis holds the latch model of
+``hsm_clock_gate`` in this run.
+
 The slack before repair takes wires by fan-out alone, before any
-buffering. Its worst path is the prepared increment of the high half of a
+buffering. Its worst flop path is the prepared increment of the high half of a
 counter, which synthesis builds as a 32-bit ripple chain because it meets
 the clock. An earlier form, which registered the address in the setup phase
 and decoded it in the wait state, missed by 123 ps before repair through

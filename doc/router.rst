@@ -387,10 +387,10 @@ cycle.
   alone. The stall of the read stage or the walk only loads the RAM word
   copy (section 8).
 
-The following table gives the router alone at full size, built with the
-command of ``make synth SYNTH_UNITS='hsm_router:1'`` on the router with the
-RAM word copy. Slack is before repair, and the estimate is the synthesis
-estimate of the layout.
+The following table gives the router alone at full size, built by
+``make synth`` on the release tree. ``make synth SYNTH_UNITS='hsm_router:1'``
+gave the same figures when the RAM word copy was added. Slack is before
+repair, and the estimate is the synthesis estimate of the layout.
 
 .. table:: Router synthesis at full size
 
