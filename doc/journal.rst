@@ -254,10 +254,10 @@ gate is open while ``rst_n`` is low, so reset works whatever the enable.
 While the writer is enabled and idle, its registers hold through clock
 gates that synthesis builds from their enables. The narrow pointers that
 move with the address channel load in the same register as the address,
-so they share its gate. In the heartbeat test of ``make activity`` 19
-flops of the writer are still clocked in every cycle: eight one-bit flags,
-the eight failed marks and three bits of the response pointer, which
-synthesis builds without a gate.
+so they share its gate. In the heartbeat test of ``make activity`` on the
+release tree 18 flops of the writer are still clocked in every cycle. They
+are the eight ``pending`` flags and ten one-bit flags of the writer and its
+burst table, which synthesis builds without a gate.
 
 Reset
 =====

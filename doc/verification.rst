@@ -1011,8 +1011,8 @@ cycle. A group with a synchronous reset also has its gate open while
 
 The gate enables come from flops or from the same terms that already drive
 the enables of the flops behind them. The build of ``make activity`` with
-these gates meets the clock by the layout estimate of synthesis, with 57 ps
-to spare.
+these gates meets the clock by the layout estimate of synthesis, with 76 ps
+to spare on the release tree.
 
 The following table gives the flops that are still clocked in every cycle
 of the window, with the reason each stays without a gate.
@@ -1027,7 +1027,7 @@ of the window, with the reason each stays without a gate.
    hsm_sequencer         24     ``active_q``, five one-bit flags,     A copy whose enable is its own
                                 ``enable_history`` of the horizon     value change, or a one-bit flag
                                                                       with an enable of its own.
-   hsm_ram_1r1w,         37     ``last_row``, ``read_row`` of the     One or two bits loaded by the RAM
+   hsm_ram_1r1w,         39     ``last_row``, ``read_row`` of the     One or two bits loaded by the RAM
    hsm_ram_sp                   row multiplexer                       read enable, which comes late
                                                                       (pop, session flag lookup).
    hsm_ingress           16     ``enable_q``                          Edge detect of the port enable,
@@ -1038,10 +1038,11 @@ of the window, with the reason each stays without a gate.
                                 valids                                flag or valid has an enable of
                                                                       its own, often its own value
                                                                       change.
-   hsm_router,           32     Stage valids, table and phase flags   One-bit flags, each with an
-   hsm_router_look,                                                   enable of its own.
-   hsm_router_walk
-   hsm_out_merger,       43     Pointers of the small flop FIFOs,     Pointers of two or four bits
+   hsm_router,           37     Stage valids, table and phase flags,  One-bit flags, each with an
+   hsm_router_look,             pointers and ``drained`` of the       enable of its own, and FIFO
+   hsm_router_walk,             input FIFO                            pointers as in the merger.
+   hsm_fifo_flop
+   hsm_out_merger,       39     Pointers of the small flop FIFOs,     Pointers of two or four bits
    hsm_out_merger_fifo,         counter strobes, ``entry_valid``,     whose enable synthesis folds
    hsm_fifo_flop                ``entry_pending``                     into the count, and strobes
                                                                       loaded in every cycle.
@@ -1056,16 +1057,18 @@ of the window, with the reason each stays without a gate.
                                 ``table_write_q``
    ===================== ====== ===================================== ==================================
 
-The following table gives the result of ``make activity``.
+The following table gives the result of ``make activity`` on the release
+tree, which took 6 minutes. The RTL run is ``top_activity_heartbeats`` of
+``make test``.
 
 .. table:: Activity with heartbeats only
 
    ======================================== ========= =====================
    Quantity                                 Target    Measured
    ======================================== ========= =====================
-   Flops clocked a cycle, mean              under 5%  0.38% of 146,694
+   Flops clocked a cycle, mean              under 5%  0.38% of 146,769
    Flops clocked a cycle, worst cycle       none      0.40%
-   Flops clocked in every cycle             none      446
+   Flops clocked in every cycle             none      449
    Of these, in the sequencer               none      184
    Of these, in the lane                    none      99
    Of these, in the ingress                 none      16, and 32 in its
