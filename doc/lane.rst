@@ -905,8 +905,8 @@ on M4 and M6 (horizontal) and M5 and M7 (vertical), as for the engines
 laid out alone. Every port is timed with the unit budgets of
 ``syn/hsm_unit.sdc``.
 
-The following table gives the result of ``make pnr L=matcher`` and
-``make equiv L=matcher``.
+The following table gives the result of the matcher layout in ``make pnr``
+and ``make equiv`` on the release tree.
 
 .. table:: Matcher layout
 
@@ -919,7 +919,7 @@ The following table gives the result of ``make pnr L=matcher`` and
    BC setup, hold slack      +387 ps, +15 ps
    Routed nets               54,630 of 54,630
    Router DRC violations     0
-   Equivalence with the RTL  Proved, 74 s
+   Equivalence with the RTL  Proved, 34 s
    ========================= ===========================================
 
 Before repair, the synthesis of this layout missed the clock by 224 ps on

@@ -1584,16 +1584,28 @@ equivalent. The same change in the routed matcher netlist was found not
 equivalent at ``ladder_row_read`` after 941 s, on a heavily loaded
 machine.
 
-The following table gives the result of ``make equiv``.
+The following table gives the result of ``make equiv`` on the release
+tree, after ``make pnr`` on the same tree. The whole run took 5 minutes.
 
 .. table:: Equivalence of the routed layouts (``make equiv``)
 
-   ============ ===================== ==================== ======== =========
-   Layout       Top                   Parameters           Result   Time
-   ============ ===================== ==================== ======== =========
-   ``journal``  ``hsm_journal``       none                 proved   33 s
-   ``matcher``  ``hsm_pnr_matcher``   ``LANE_SLOTS=4096``  proved   74 s
-   ============ ===================== ==================== ======== =========
+   ================ ======================== ======================================== ====== ====
+   Layout           Top                      Parameters                               Result Time
+   ================ ======================== ======================================== ====== ====
+   ``ingress``      ``hsm_pnr_ingress``      none                                     proved 12 s
+   ``sequencer``    ``hsm_pnr_sequencer``    none                                     proved 19 s
+   ``journal``      ``hsm_pnr_journal``      none                                     proved 6 s
+   ``router``       ``hsm_pnr_router``       ``NUM_LANES=1``, ``LANE_INSTRUMENTS=64`` proved 55 s
+   ``merger``       ``hsm_pnr_merger``       ``NUM_LANES=1``, ``EVENT_FIFO_DEPTH=4``  proved 28 s
+   ``csr``          ``hsm_pnr_csr``          ``NUM_LANES=1``, ``LANE_SLOTS=4096``     proved 32 s
+   ``order_store``  ``hsm_pnr_order_store``  ``LANE_SLOTS=4096``                      proved 38 s
+   ``price_ladder`` ``hsm_pnr_price_ladder`` ``LANE_INSTRUMENTS=8``                   proved 16 s
+   ``cancel``       ``hsm_pnr_cancel``       ``LANE_SLOTS=4096``                      proved 7 s
+   ``sweep``        ``hsm_pnr_sweep``        none                                     proved 11 s
+   ``uncross``      ``hsm_pnr_uncross``      none                                     proved 25 s
+   ``auction``      ``hsm_auction``          none                                     proved 13 s
+   ``matcher``      ``hsm_pnr_matcher``      ``LANE_SLOTS=4096``                      proved 34 s
+   ================ ======================== ======================================== ====== ====
 
 Mutants
 =======
