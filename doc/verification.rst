@@ -954,9 +954,9 @@ every cycle, so an ungated flop counts as active in every cycle. The test
 loads small tables, sends one heartbeat per port every 64 cycles (one every
 4 cycles at the engine), waits 600 cycles and then counts over a window of
 512 cycles, eight heartbeat periods, that opens and closes at falling clock
-edges. The netlist simulates at about four cycles a second, so the window
-is kept short. The figure is the number of
-edges divided by flops times cycles, and the test fails at 5% or above. It
+edges. On the release tree the netlist run of about 1,500 cycles took
+23 s. The figure is the number of edges divided by flops times cycles, and
+the test fails at 5% or above. It
 also fails when no flop cell was probed, and ``dv/activity_report.py``
 fails when the number of probed flops differs from the number of flop
 cells in the netlist. The RAM part counts the enables of every RAM macro in
@@ -1533,7 +1533,8 @@ unknown bit.
    Registers (APB4)               ``apb_pready``, ``apb_pslverr``
    ============================== ==========================================
 
-The following table gives the result of ``make gls``.
+The following table gives the result of ``make gls`` on the release tree.
+The peak memory of the simulation was not measured in that run.
 
 .. table:: Gate-level simulation (``make gls``)
 
@@ -1542,8 +1543,8 @@ The following table gives the result of ``make gls``.
    ======================================== ==================================
    Cycles simulated                         4,989
    Cycles with the control outputs checked  4,979
-   Simulation run time, peak memory         21 to 44 s, 1.9 GB
-   With synthesis, peak memory              4 to 15 minutes, 5.4 GB
+   Simulation run time                      14 s
+   With synthesis, peak memory              5 minutes, 5.1 GB
    Model checks                             pass (69 reports, 52 updates,
                                             3 journal bursts)
    Control outputs known after reset        pass, every control output known
