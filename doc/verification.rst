@@ -1635,13 +1635,13 @@ output ready percentage and the cycle limit, and ``+PHASE_PERCENT`` mixes
 random phase changes into the random stream (5% by default in
 ``auction_random``, none elsewhere). The long random runs of
 200,000 messages are listed in ``dv/tests/long.list`` and run by
-``make test-long`` outside continuous integration. All five seeds pass, with
-about 190,000 messages released each (the rest are heartbeats) and about
-347,000 reports and 279,000 updates compared.
+``make test-long`` outside continuous integration. On the release tree all
+five seeds pass, with about 190,000 messages released each (the rest are
+heartbeats) and about 349,000 reports and 280,000 updates compared.
 
 The five runs with phase changes (``long_auction_random_s1`` to ``s5``)
 change the phase of an instrument in 1% of the messages, ``s5`` on four
-lanes. The following table gives the runs made so far.
+lanes. The following table gives these runs on the release tree.
 
 .. table:: Long runs with phase changes
 
@@ -1656,5 +1656,6 @@ lanes. The following table gives the runs made so far.
    long_auction_random_s5   190,061  3,241     1,704      5,178    280,390 225,575
    ======================== ======== ========= ========== ======== ======= =======
 
-All five pass, with the counts above, on the RTL as committed here, as do
-the other seven runs of ``make test-long``.
+All five pass with the counts above, as do the other seven runs of
+``make test-long``. The counts equal those of the tree before the last
+round of RTL changes.
