@@ -1534,7 +1534,7 @@ unknown bit.
    ============================== ==========================================
 
 The following table gives the result of ``make gls`` on the release tree.
-The peak memory of the simulation was not measured in that run.
+A second run on the kept netlist gave the peak memory of the simulation.
 
 .. table:: Gate-level simulation (``make gls``)
 
@@ -1543,7 +1543,7 @@ The peak memory of the simulation was not measured in that run.
    ======================================== ==================================
    Cycles simulated                         4,989
    Cycles with the control outputs checked  4,979
-   Simulation run time                      14 s
+   Simulation run time, peak memory         14 and 25 s, 1.8 GB
    With synthesis, peak memory              5 minutes, 5.1 GB
    Model checks                             pass (69 reports, 52 updates,
                                             3 journal bursts)
