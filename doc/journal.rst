@@ -323,10 +323,9 @@ The following table gives the result on the release tree.
 
 Before the last round of RTL changes (bus hold registers, clock gates on
 flag groups and the file splits) the same run met by 121 ps before repair,
-into the precomputed upper half of the committed pointer. The port path
-now sets the worst slack. It starts at 500 ps under the port
-budget, while in the engine the ring base comes from a register of the
-register block.
+into the precomputed upper half of the committed pointer. The port path now
+sets the worst slack. It starts at 500 ps under the port budget, while in
+the engine the ring base comes from a register of the register block.
 
 In the whole engine at the one-lane size, as ``make pnr`` synthesizes it,
 the writer meets the clock by 65 ps before repair. With the group state

@@ -839,10 +839,9 @@ of the lane.
 The following table gives the full-size lane synthesized as ``make synth
 SYNTH_UNITS=hsm_lane:4`` runs it, before the changes, after those up to the
 RAM macro inputs, and after all of them in the ``make synth`` run of the
-release tree. Slacks before repair use ideal
-clocks and fan-out wires, and the estimate is the layout estimate of the
-synthesis log. All columns hold the instrument table copy in flops (10,794
-registers).
+release tree. Slacks before repair use ideal clocks and fan-out wires, and
+the estimate is the layout estimate of the synthesis log. All columns hold
+the instrument table copy in flops (10,794 registers).
 
 .. table:: Full-size lane alone
 
@@ -864,8 +863,8 @@ fan-out of 256 rows, and seven bitmap clock-gate latches ended at zero
 slack. No endpoint fails after all the changes. On the release tree the
 worst path runs from the scan word of the cancel engine into the scan bits
 of the order store (``scan_bits``), and the latest path of the layout
-estimate runs in the uncross from ``used`` to ``left_done``. The first
-run after all the changes met by 39 ps before repair and by 58 ps in the
+estimate runs in the uncross from ``used`` to ``left_done``. The first run
+after all the changes met by 39 ps before repair and by 58 ps in the
 estimate. The full-size lane was not laid out.
 
 Layout

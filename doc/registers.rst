@@ -326,8 +326,8 @@ lanes 0 and 2 (``u_resting_gate``), whose enables arrive from the
 that borrows time a slack of 0, and synthesis holds the latch model of
 ``hsm_clock_gate`` in this run.
 
-The slack before repair takes wires by fan-out alone, before any
-buffering. Its worst flop path is the prepared increment of the high half of a
+The slack before repair takes wires by fan-out alone, before any buffering.
+Its worst flop path is the prepared increment of the high half of a
 counter, which synthesis builds as a 32-bit ripple chain because it meets
 the clock. An earlier form, which registered the address in the setup phase
 and decoded it in the wait state, missed by 123 ps before repair through
