@@ -967,9 +967,9 @@ every cycle, so an ungated flop counts as active in every cycle. The test
 loads small tables, sends one heartbeat per port every 64 cycles (one every
 4 cycles at the engine), waits 600 cycles and then counts over a window of
 512 cycles, eight heartbeat periods, that opens and closes at falling clock
-edges. The netlist simulates at about four cycles a second, so the window
-is kept short. The figure is the number of
-edges divided by flops times cycles, and the test fails at 5% or above. It
+edges. On the release tree the netlist run of about 1,500 cycles took
+23 s. The figure is the number of edges divided by flops times cycles, and
+the test fails at 5% or above. It
 also fails when no flop cell was probed, and ``dv/activity_report.py``
 fails when the number of probed flops differs from the number of flop
 cells in the netlist. The RAM part counts the enables of every RAM macro in
@@ -1024,8 +1024,8 @@ cycle. A group with a synchronous reset also has its gate open while
 
 The gate enables come from flops or from the same terms that already drive
 the enables of the flops behind them. The build of ``make activity`` with
-these gates meets the clock by the layout estimate of synthesis, with 57 ps
-to spare.
+these gates meets the clock by the layout estimate of synthesis, with 76 ps
+to spare on the release tree.
 
 The following table gives the flops that are still clocked in every cycle
 of the window, with the reason each stays without a gate.
@@ -1040,7 +1040,7 @@ of the window, with the reason each stays without a gate.
    hsm_sequencer         24     ``active_q``, five one-bit flags,     A copy whose enable is its own
                                 ``enable_history`` of the horizon     value change, or a one-bit flag
                                                                       with an enable of its own.
-   hsm_ram_1r1w,         37     ``last_row``, ``read_row`` of the     One or two bits loaded by the RAM
+   hsm_ram_1r1w,         39     ``last_row``, ``read_row`` of the     One or two bits loaded by the RAM
    hsm_ram_sp                   row multiplexer                       read enable, which comes late
                                                                       (pop, session flag lookup).
    hsm_ingress           16     ``enable_q``                          Edge detect of the port enable,
@@ -1051,10 +1051,11 @@ of the window, with the reason each stays without a gate.
                                 valids                                flag or valid has an enable of
                                                                       its own, often its own value
                                                                       change.
-   hsm_router,           32     Stage valids, table and phase flags   One-bit flags, each with an
-   hsm_router_look,                                                   enable of its own.
-   hsm_router_walk
-   hsm_out_merger,       43     Pointers of the small flop FIFOs,     Pointers of two or four bits
+   hsm_router,           37     Stage valids, table and phase flags,  One-bit flags, each with an
+   hsm_router_look,             pointers and ``drained`` of the       enable of its own, and FIFO
+   hsm_router_walk,             input FIFO                            pointers as in the merger.
+   hsm_fifo_flop
+   hsm_out_merger,       39     Pointers of the small flop FIFOs,     Pointers of two or four bits
    hsm_out_merger_fifo,         counter strobes, ``entry_valid``,     whose enable synthesis folds
    hsm_fifo_flop                ``entry_pending``                     into the count, and strobes
                                                                       loaded in every cycle.
@@ -1069,16 +1070,18 @@ of the window, with the reason each stays without a gate.
                                 ``table_write_q``
    ===================== ====== ===================================== ==================================
 
-The following table gives the result of ``make activity``.
+The following table gives the result of ``make activity`` on the release
+tree, which took 6 minutes. The RTL run is ``top_activity_heartbeats`` of
+``make test``.
 
 .. table:: Activity with heartbeats only
 
    ======================================== ========= =====================
    Quantity                                 Target    Measured
    ======================================== ========= =====================
-   Flops clocked a cycle, mean              under 5%  0.38% of 146,694
+   Flops clocked a cycle, mean              under 5%  0.38% of 146,769
    Flops clocked a cycle, worst cycle       none      0.40%
-   Flops clocked in every cycle             none      446
+   Flops clocked in every cycle             none      449
    Of these, in the sequencer               none      184
    Of these, in the lane                    none      99
    Of these, in the ingress                 none      16, and 32 in its
@@ -1543,7 +1546,8 @@ unknown bit.
    Registers (APB4)               ``apb_pready``, ``apb_pslverr``
    ============================== ==========================================
 
-The following table gives the result of ``make gls``.
+The following table gives the result of ``make gls`` on the release tree.
+A second run on the kept netlist gave the peak memory of the simulation.
 
 .. table:: Gate-level simulation (``make gls``)
 
@@ -1552,8 +1556,8 @@ The following table gives the result of ``make gls``.
    ======================================== ==================================
    Cycles simulated                         4,989
    Cycles with the control outputs checked  4,979
-   Simulation run time, peak memory         21 to 44 s, 1.9 GB
-   With synthesis, peak memory              4 to 15 minutes, 5.4 GB
+   Simulation run time, peak memory         14 and 25 s, 1.8 GB
+   With synthesis, peak memory              5 minutes, 5.1 GB
    Model checks                             pass (69 reports, 52 updates,
                                             3 journal bursts)
    Control outputs known after reset        pass, every control output known
@@ -1594,16 +1598,28 @@ equivalent. The same change in the routed matcher netlist was found not
 equivalent at ``ladder_row_read`` after 941 s, on a heavily loaded
 machine.
 
-The following table gives the result of ``make equiv``.
+The following table gives the result of ``make equiv`` on the release
+tree, after ``make pnr`` on the same tree. The whole run took 5 minutes.
 
 .. table:: Equivalence of the routed layouts (``make equiv``)
 
-   ============ ===================== ==================== ======== =========
-   Layout       Top                   Parameters           Result   Time
-   ============ ===================== ==================== ======== =========
-   ``journal``  ``hsm_journal``       none                 proved   33 s
-   ``matcher``  ``hsm_pnr_matcher``   ``LANE_SLOTS=4096``  proved   74 s
-   ============ ===================== ==================== ======== =========
+   ================ ======================== ======================================== ====== ====
+   Layout           Top                      Parameters                               Result Time
+   ================ ======================== ======================================== ====== ====
+   ``ingress``      ``hsm_pnr_ingress``      none                                     proved 12 s
+   ``sequencer``    ``hsm_pnr_sequencer``    none                                     proved 19 s
+   ``journal``      ``hsm_pnr_journal``      none                                     proved 6 s
+   ``router``       ``hsm_pnr_router``       ``NUM_LANES=1``, ``LANE_INSTRUMENTS=64`` proved 55 s
+   ``merger``       ``hsm_pnr_merger``       ``NUM_LANES=1``, ``EVENT_FIFO_DEPTH=4``  proved 28 s
+   ``csr``          ``hsm_pnr_csr``          ``NUM_LANES=1``, ``LANE_SLOTS=4096``     proved 32 s
+   ``order_store``  ``hsm_pnr_order_store``  ``LANE_SLOTS=4096``                      proved 38 s
+   ``price_ladder`` ``hsm_pnr_price_ladder`` ``LANE_INSTRUMENTS=8``                   proved 16 s
+   ``cancel``       ``hsm_pnr_cancel``       ``LANE_SLOTS=4096``                      proved 7 s
+   ``sweep``        ``hsm_pnr_sweep``        none                                     proved 11 s
+   ``uncross``      ``hsm_pnr_uncross``      none                                     proved 25 s
+   ``auction``      ``hsm_auction``          none                                     proved 13 s
+   ``matcher``      ``hsm_pnr_matcher``      ``LANE_SLOTS=4096``                      proved 34 s
+   ================ ======================== ======================================== ====== ====
 
 Mutants
 =======
@@ -1632,13 +1648,13 @@ output ready percentage and the cycle limit, and ``+PHASE_PERCENT`` mixes
 random phase changes into the random stream (5% by default in
 ``auction_random``, none elsewhere). The long random runs of
 200,000 messages are listed in ``dv/tests/long.list`` and run by
-``make test-long`` outside continuous integration. All five seeds pass, with
-about 190,000 messages released each (the rest are heartbeats) and about
-347,000 reports and 279,000 updates compared.
+``make test-long`` outside continuous integration. On the release tree all
+five seeds pass, with about 190,000 messages released each (the rest are
+heartbeats) and about 349,000 reports and 280,000 updates compared.
 
 The five runs with phase changes (``long_auction_random_s1`` to ``s5``)
 change the phase of an instrument in 1% of the messages, ``s5`` on four
-lanes. The following table gives the runs made so far.
+lanes. The following table gives these runs on the release tree.
 
 .. table:: Long runs with phase changes
 
@@ -1653,11 +1669,6 @@ lanes. The following table gives the runs made so far.
    long_auction_random_s5   190,061  3,241     1,704      5,178    280,390 225,575
    ======================== ======== ========= ========== ======== ======= =======
 
-All five pass, with the counts above, on the RTL as committed here, as do
-the other seven runs of ``make test-long``.
-
-Continuous Integration
-======================
 
 ``make ci`` checks that its tools are on the path and then runs lint,
 elaboration, the tests, coverage, the proofs and the mutants side by side,
@@ -1778,3 +1789,10 @@ the run was stopped during its mutant step. The separate sessions were
 added because of it. The proof margin of run B was measured while the
 machine carried less outside load, and the wall times of every step still
 depend on that load.
+=======
+All five pass with the counts above, as do the other seven runs of
+``make test-long``. The counts equal those of the tree before the last
+round of RTL changes.
+
+Continuous Integration
+===============
