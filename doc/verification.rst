@@ -1588,7 +1588,10 @@ designs, because layout synthesis puts that cell inside ``hsm_clock_gate``.
 The latch model that stands for the cell in simulation is not compared with
 it. Registers are matched freely, from any power-up state of the RTL that
 serves, and where the reference holds an x (a case without a default) the
-netlist may take any value there. Only a proof passes. A difference, a
+netlist may take any value there. The control logic of the reference
+(clock gates, enables, resets) is compared by function only, and logic
+in it that cancels out is not flagged. No clock-domain crossing is
+checked, because the design has one clock. Only a proof passes. A difference, a
 run without an answer within the wall budget of one hour, or a refused
 input fails.
 
