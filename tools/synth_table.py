@@ -28,7 +28,7 @@ def read_results(folder):
 
 
 def layout_estimate(folder):
-    """Return the slack of the layout estimate (FLOW-040) in ps, or None."""
+    """Return the slack of the layout estimate (FLOW-040) in ps, or None if absent."""
     for line in (folder / "synth.log").read_text().splitlines():
         if "[FLOW-040]" in line:
             met = re.search(r"met with (\d+) ps to spare", line)
@@ -74,6 +74,8 @@ def main():
         total_cells += cells * count
         total_flops += flops * count
         estimate = layout_estimate(folder)
+        if estimate is None or estimate < 0:
+            failed = True
         rows.append((module, count, cells * count, flops * count, f"{slack:+.0f}",
                      "-" if estimate is None else f"{estimate:+d}",
                      values.get("peak memory", "-"), worst_endpoint(folder)))
@@ -84,6 +86,8 @@ def main():
     for row in [header] + rows:
         print("  ".join(str(value).ljust(width) for value, width in zip(row, widths)).rstrip())
     print(f"total cells {total_cells}, flops {total_flops}")
+    if failed:
+        print("a unit has no result, no layout estimate or misses the clock in the estimate")
     return 1 if failed else 0
 
 
