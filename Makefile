@@ -303,7 +303,7 @@ $(addprefix pnr-,$(PNR_LAYOUTS)): pnr-%: pnr-synth-%
 # the heartbeat test, which counts the clock edges of every flop cell. The
 # netlist top is renamed so that a shell can take the testbench parameters.
 # The window covers eight heartbeat periods, because the netlist simulates
-# at a few cycles a second.
+# at under a hundred cycles a second.
 ACTIVITY_DIR    := $(BUILD)/activity
 ACTIVITY_CYCLES := 512
 

@@ -75,7 +75,7 @@ bind hsm_lane hsm_lane_chk #(
         !(u_matcher.u_command.cmd.priv_firm &&
           (u_matcher.u_command.cmd.firm == u_matcher.u_cancel.rec.firm))),
       u_matcher.u_cancel.check_mismatch ===
-       ((u_matcher.u_command.cmd.op == CMD_REPLACE) &&
+       ((u_matcher.u_command.cmd.op == hsm_pkg::CMD_REPLACE) &&
         (u_matcher.u_cancel.rec.instr != u_matcher.u_command.cmd.local_instr)),
       u_matcher.u_cancel.check_keep ===
        (!u_matcher.u_cancel.removes &&
@@ -111,7 +111,7 @@ bind hsm_uncross hsm_uncross_chk u_uncross_chk (
     .gather_push (u_gather.sum_valid),
     .gather_room (u_gather.fifo_ready),
     .done        (port.done),
-    .fill        (port.emit && (port.evt.kind == EVT_FILL)),
+    .fill        (port.emit && (port.evt.kind == hsm_pkg::EVT_FILL)),
     .fill_qty    (fill_qty),
     .left        (left),
     .volume_high (volume[40:32]),
