@@ -717,19 +717,14 @@ asserted through the loop and drops it once after it, which checks the
 same flags, and ``order_store_large`` passes under Verilator (seeds 1 to 3,
 built with the options of ``make coverage``) and in the simulator.
 
-The following table gives the figures of one run of ``make coverage``
-within ``.ci/run`` on a fresh clone, on the 8-core machine while layouts
-ran beside it. Of the 185 tests it ran, 183 passed. ``order_store_large``
-failed under Verilator alone, as listed in ``dv/known_issues.txt``, and
-``lane_full_random`` (the full-size lane bench, compiled without
-optimization) ran past the 300 s limit of the runner. The four tests of
-the top ``tb_lane_full`` have since been left out, as the other full-size
-builds are. The step took 25 minutes, builds included. A second run on a
-fresh clone without them passed 180 of its 181 tests, with
-``order_store_large`` failing as listed, gave the same figures and took 23
-minutes. Run B of ``make ci`` (Continuous Integration, Run times) gave the
-same figures and result again, with the coverage step beside the others
-taking 843 s.
+The following table gives the figures of ``make coverage`` within one run
+of ``.ci/run`` on a fresh clone of the release tree, with an empty home
+folder. Of the 188 tests it ran, 187 passed, and ``order_store_scan``
+failed under Verilator alone, as listed in ``dv/known_issues.txt``. The
+step took 788 s beside the other steps, builds included. The tests of the
+top ``tb_lane_full`` are left out, as the other full-size builds are,
+because ``lane_full_random`` (the full-size lane bench, compiled without
+optimization) ran past the 300 s limit of the runner in an earlier run.
 
 .. table:: Coverage of the RTL (``make coverage``)
 
@@ -739,13 +734,13 @@ taking 843 s.
    csr         232/232 (100%)      106/107 (99.1%)
    ingress     362/362 (100%)      168/169 (99.4%)
    journal     279/291 (95.9%)     141/148 (95.3%)
-   lane        2657/2668 (99.6%)   1042/1063 (98.0%)
+   lane        2657/2668 (99.6%)   1043/1063 (98.1%)
    lib         89/89 (100%)        69/70 (98.6%)
    merger      195/195 (100%)      95/95 (100%)
-   router      509/512 (99.4%)     218/221 (98.6%)
-   sequencer   171/171 (100%)      85/85 (100%)
+   router      518/521 (99.4%)     225/228 (98.7%)
+   sequencer   171/171 (100%)      84/85 (98.8%)
    top         15/15 (100%)        9/9 (100%)
-   Total       4509/4535 (99.4%)   1933/1967 (98.3%)
+   Total       4518/4544 (99.4%)   1940/1974 (98.3%)
    =========== =================== ===================
 
 The folders ``rtl/if`` and ``rtl/pkg`` hold no coverage points, because
@@ -1764,7 +1759,14 @@ and the 40 mutant rows gave 36 killed, 3 proved equivalent and 1 waived.
    make ci   1,409      7,021     1,139      5,589
    ========= ========== ========= ========== =========
 
-The best run, B, took 18 minutes 59 s, which meets the aim. In both runs
+On the release tree, one run of ``.ci/run`` on a fresh clone with an
+empty home folder passed every step in 971 s, package installation
+included, with these wall times: lint 175 s, elab 15 s, formal 254 s,
+coverage 788 s, test 614 s and mutants 966 s (5,049 s of processor time
+for ``make ci``). The longest proofs were ``merger`` (254 s) and
+``seq_bound`` (132 s). Layouts and other jobs did not run beside it.
+
+The best run before it, B, took 18 minutes 59 s, which meets the aim. In both runs
 the mutant step ended last, because the equivalence proof of m033 starts
 only after the clean tests and the mutant's own test and then takes
 several minutes. The top-level coverage build (``hsm_tb.f``) took 526 s of
