@@ -1764,7 +1764,8 @@ empty home folder passed every step in 971 s, package installation
 included, with these wall times: lint 175 s, elab 15 s, formal 254 s,
 coverage 788 s, test 614 s and mutants 966 s (5,049 s of processor time
 for ``make ci``). The longest proofs were ``merger`` (254 s) and
-``seq_bound`` (132 s). Layouts and other jobs did not run beside it.
+``seq_bound`` (132 s). Two long tests and one gate-level run of
+another folder ran beside its first eleven minutes.
 
 The best run before it, B, took 18 minutes 59 s, which meets the aim. In both runs
 the mutant step ended last, because the equivalence proof of m033 starts
