@@ -16,6 +16,10 @@ interface hsm_lane_cmd_if;
   logic      [      INSTR_W-1:0] cfg_instrument;
   logic      [      PRICE_W-1:0] cfg_base;
 
+  // Relation copy, written only while the engine is stopped
+  logic                          cfg_relation;
+  relation_cfg_t                 cfg_rel;
+
   modport router(
       output valid,
       input ready,
@@ -23,7 +27,9 @@ interface hsm_lane_cmd_if;
       output cfg_write,
       output cfg_local,
       output cfg_instrument,
-      output cfg_base
+      output cfg_base,
+      output cfg_relation,
+      output cfg_rel
   );
 
   modport lane(
@@ -33,7 +39,9 @@ interface hsm_lane_cmd_if;
       input cfg_write,
       input cfg_local,
       input cfg_instrument,
-      input cfg_base
+      input cfg_base,
+      input cfg_relation,
+      input cfg_rel
   );
 
 endinterface

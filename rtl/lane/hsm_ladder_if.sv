@@ -151,4 +151,27 @@ interface hsm_ladder_if;
       input table_entry
   );
 
+  // Book changes as the ladder sees them, for the implied unit
+  modport monitor(
+      input read,
+      input read_occupied,
+      input row_occupied,
+      input read_instr,
+      input read_side,
+      input read_level,
+      input read_entry,
+      input write,
+      input write_instr,
+      input write_side,
+      input write_level,
+      input write_entry,
+      input best_instr,
+      input best_buy,
+      input best_sell,
+      input best_write,
+      input best_write_instr,
+      input best_write_side,
+      input best_write_value
+  );
+
 endinterface

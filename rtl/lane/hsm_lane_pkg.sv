@@ -130,6 +130,24 @@ package hsm_lane_pkg;
   localparam int LANE_INSTR_W = $bits(lane_instr_t);
 
   // ==========================================================================
+  // Implied liquidity
+  // ==========================================================================
+
+  // One source book of an implied price: lane-local and global instrument,
+  // side, best level and band base
+  typedef struct packed {
+    logic [LOCAL_INSTR_W-1:0] instr;
+    logic                     side;
+    logic [LEVEL_W-1:0]       level;
+    logic [INSTR_W-1:0]       instrument;
+    logic [PRICE_W-1:0]       base;
+  } implied_source_t;
+
+  // The candidates of the implied unit reflect every book change seen on
+  // the ladder port this many cycles earlier or more
+  localparam int CAND_LATENCY = 2;
+
+  // ==========================================================================
   // Trailing stage request
   // ==========================================================================
 

@@ -10,6 +10,9 @@ interface hsm_sweep_if;
   logic                          arm;
   logic                          start;
   logic                          fok;
+  // The first level reaches the limit and was read in the start cycle. A
+  // sweep without it starts on implied liquidity.
+  logic                          real_cross;
   logic      [LOCAL_INSTR_W-1:0] instr;
   logic                          side;
   logic      [      LEVEL_W-1:0] limit;
@@ -40,6 +43,7 @@ interface hsm_sweep_if;
       output arm,
       output start,
       output fok,
+      output real_cross,
       output instr,
       output side,
       output limit,
@@ -65,6 +69,7 @@ interface hsm_sweep_if;
       input arm,
       input start,
       input fok,
+      input real_cross,
       input instr,
       input side,
       input limit,

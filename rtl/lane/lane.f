@@ -4,6 +4,7 @@ rtl/lane/hsm_ladder_if.sv
 rtl/lane/hsm_sweep_if.sv
 rtl/lane/hsm_cancel_if.sv
 rtl/lane/hsm_uncross_if.sv
+rtl/lane/hsm_implied_if.sv
 rtl/lane/hsm_lane_find.sv
 rtl/lane/hsm_lane_bank.sv
 rtl/lane/hsm_free_queue.sv

@@ -57,6 +57,11 @@ package hsm_pkg;
   // Timestamps more than this far ahead of the time of day are refused
   localparam int FUTURE_LIMIT_LOG2 = 30;
 
+  // Spread relations of one lane
+  localparam int RELATION_SLOTS = 64;
+  localparam int RELATION_SLOT_W = 6;
+  localparam int REL_OFFSET_W = 12;
+
   // ==========================================================================
   // Message types
   // ==========================================================================
@@ -222,7 +227,17 @@ package hsm_pkg;
     logic killed;
   } session_flags_t;
 
+  localparam logic KIND_OUTRIGHT = 1'b0;
+  localparam logic KIND_SPREAD = 1'b1;
+
+  // A spread names its front and back legs in links 0 and 1. An outright
+  // names in its links the spreads of which it is a leg, which software
+  // cannot write. link_valid is zero for an entry in no relation.
   typedef struct packed {
+    logic [1:0]               link_valid;
+    logic [INSTR_W-1:0]       link1;
+    logic [INSTR_W-1:0]       link0;
+    logic                     kind;
     logic [1:0]               phase;
     logic [PRICE_W-1:0]       ref_price;
     logic [PRICE_W-1:0]       base;
@@ -231,6 +246,37 @@ package hsm_pkg;
   } instr_entry_t;
 
   localparam int INSTR_ENTRY_W = $bits(instr_entry_t);
+
+  // Outcome of an instrument table write, in INSTR_STATUS
+  typedef enum logic [3:0] {
+    TBL_OK        = 4'd0,
+    TBL_RUNNING   = 4'd1,
+    TBL_LEGS      = 4'd2,
+    TBL_LEG_FULL  = 4'd3,
+    TBL_SAME_LEGS = 4'd4,
+    TBL_SLOTS     = 4'd5,
+    TBL_LOCKED    = 4'd6,
+    TBL_OPEN      = 4'd7
+  } table_status_e;
+
+  // One relation added to or removed from a lane's copy. offset is
+  // base(front) - base(back) - base(spread), saturated to its width; an
+  // offset at either end of the range never gives a price in any band.
+  typedef struct packed {
+    logic                            add;
+    logic [LOCAL_INSTR_W-1:0]        spread_local;
+    logic [LOCAL_INSTR_W-1:0]        front_local;
+    logic [LOCAL_INSTR_W-1:0]        back_local;
+    logic [INSTR_W-1:0]              spread;
+    logic [INSTR_W-1:0]              front;
+    logic [INSTR_W-1:0]              back;
+    logic [PRICE_W-1:0]              spread_base;
+    logic [PRICE_W-1:0]              front_base;
+    logic [PRICE_W-1:0]              back_base;
+    logic signed [REL_OFFSET_W-1:0]  offset;
+  } relation_cfg_t;
+
+  localparam int RELATION_CFG_W = $bits(relation_cfg_t);
 
   // ==========================================================================
   // Port FIFO entry and sequenced message
@@ -269,11 +315,14 @@ package hsm_pkg;
     CMD_REPLACE     = 3'd2,
     CMD_MASS_CANCEL = 3'd3,
     CMD_UNCROSS     = 3'd4,
-    CMD_END         = 3'd5
+    CMD_END         = 3'd5,
+    CMD_PHASE       = 3'd6
   } cmd_op_e;
 
   // last closes the message on this lane (its end mark). match is set when
-  // the instrument trades continuously (OPEN).
+  // the instrument trades continuously (OPEN). CMD_PHASE tells the lane the
+  // new phase of an instrument in a relation, OPEN when match is set; an
+  // uncross leaves its instrument OPEN.
   typedef struct packed {
     logic [2:0]               op;
     logic                     last;
@@ -318,7 +367,9 @@ package hsm_pkg;
     EVT_CONTROL_ACK = 4'd8,
     EVT_MASS_ACK    = 4'd9,
     EVT_PHASE       = 4'd10,
-    EVT_REFERENCE   = 4'd11
+    EVT_REFERENCE   = 4'd11,
+    EVT_IMPLIED     = 4'd12,
+    EVT_IMPLIED_TOP = 4'd13
   } evt_kind_e;
 
   // One event per output unit of work; last closes the message on its
@@ -326,11 +377,15 @@ package hsm_pkg;
   // order in the contra fields. An uncross fill sets auction and carries the
   // bid in the main fields and the offer in the contra fields. An auction
   // event carries the imbalance quantity in client_id[31:0] and the surplus
-  // side in side.
+  // side in side. An implied fill gives one EVT_IMPLIED per order, the
+  // aggressor first, each with its own side, instrument, session, order ID,
+  // leaves and price. EVT_IMPLIED_TOP carries one or two implied tops in its
+  // low bits (implied_top_event).
   typedef struct packed {
     logic [3:0]             kind;
     logic                   last;
     logic                   auction;
+    logic                   aggressor;
     logic [REASON_W-1:0]    reason;
     logic                   side;
     logic [1:0]             phase;
@@ -347,6 +402,50 @@ package hsm_pkg;
   } event_t;
 
   localparam int EVENT_W = $bits(event_t);
+
+  // ==========================================================================
+  // Implied top
+  // ==========================================================================
+
+  // The best implied price of one instrument and side, as a level of its
+  // band. quantity and level are zero when no implied price exists.
+  typedef struct packed {
+    logic [TOTAL_W-1:0] quantity;
+    logic [LEVEL_W-1:0] level;
+    logic               exists;
+    logic               side;
+    logic [INSTR_W-1:0] instrument;
+  } implied_top_t;
+
+  localparam int IMPLIED_TOP_W = $bits(implied_top_t);
+
+  typedef struct packed {
+    implied_top_t second;
+    logic         two;
+    implied_top_t first;
+  } implied_pair_t;
+
+  localparam int IMPLIED_PAIR_W = $bits(implied_pair_t);
+
+  function automatic event_t implied_top_event(implied_pair_t pair, logic last);
+    logic [EVENT_W-1:0] bits;
+    event_t evt;
+    bits = '0;
+    bits[IMPLIED_PAIR_W-1:0] = pair;
+    evt = event_t'(bits);
+    evt.kind = EVT_IMPLIED_TOP;
+    evt.last = last;
+    return evt;
+  endfunction
+
+  // The fields above the pair are not part of it
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic implied_pair_t event_implied_pair(event_t evt);
+    logic [EVENT_W-1:0] bits;
+    bits = evt;
+    return implied_pair_t'(bits[IMPLIED_PAIR_W-1:0]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Merger order FIFO entry
@@ -382,7 +481,8 @@ package hsm_pkg;
   } rpt_client_tail_t;
 
   typedef struct packed {
-    logic [3:0]         reserved;
+    logic [2:0]         reserved;
+    logic               implied;
     logic [QTY_W-1:0]   leaves;
     logic [PRICE_W-1:0] price;
   } rpt_fill_tail_t;
@@ -418,11 +518,13 @@ package hsm_pkg;
     MD_TRADE     = 4'd2,
     MD_PHASE     = 4'd3,
     MD_AUCTION   = 4'd4,
-    MD_REFERENCE = 4'd5
+    MD_REFERENCE = 4'd5,
+    MD_IMPLIED   = 4'd6
   } md_type_e;
 
   typedef struct packed {
-    logic [12:0]        reserved;     // [255:243]
+    logic [11:0]        reserved;     // [255:244]
+    logic               implied;      // [243]
     logic               auction;      // [242]
     logic [TOTAL_W-1:0] imbalance;    // [241:210]
     logic [1:0]         phase;        // [209:208]
@@ -435,6 +537,16 @@ package hsm_pkg;
     logic [SEQ_W-1:0]   global_seq;   // [127:64]
     logic [SEQ_W-1:0]   channel_seq;  // [63:0]
   } md_update_t;
+
+  // Implied top update, one or two tops a beat
+  typedef struct packed {
+    logic [17:0]      reserved;     // [255:238]
+    implied_pair_t    pair;         // [237:133]
+    logic             late;         // [132]
+    logic [3:0]       md_type;      // [131:128]
+    logic [SEQ_W-1:0] global_seq;   // [127:64]
+    logic [SEQ_W-1:0] channel_seq;  // [63:0]
+  } md_implied_t;
 
   // ==========================================================================
   // Journal
