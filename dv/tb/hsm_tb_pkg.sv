@@ -18,5 +18,7 @@ package hsm_tb_pkg;
   `include "hsm_tb_tests_figures.svh"
   `include "hsm_tb_tests_timing.svh"
   `include "hsm_tb_tests_idle.svh"
+  `include "hsm_tb_tests_implied.svh"
+  `include "hsm_tb_tests_implied_figures.svh"
 
 endpackage

@@ -110,7 +110,7 @@ module hsm_tb_top #(
     automatic string name = "smoke_types";
     bit [63:0] seed;
     hsm_tb_env env;
-    hsm_tb_tests_idle tests;
+    hsm_tb_tests_implied_figures tests;
     int errors;
 
     sys.rst_n = 1'b0;
