@@ -81,8 +81,8 @@ event per cycle is not enough, because a message gives about 2.3 events on
 average at 20% crossing and a message arrives every second cycle.
 
 An event of kind ``EVT_NONE`` is taken like any other event and gives no
-beat. Event kinds above ``EVT_REFERENCE`` are treated as ``EVT_NONE``, and
-the checker flags them. An entry whose pending set is empty (no direct bit
+beat. Event kinds above ``EVT_IMPLIED_TOP`` are treated as ``EVT_NONE``,
+and the checker flags them. An entry whose pending set is empty (no direct bit
 and no lane inside ``NUM_LANES``) finishes at once with no output. Mask
 bits at and above ``NUM_LANES`` are ignored.
 
@@ -109,6 +109,8 @@ beat. The following table gives the beats of each event kind.
    ``EVT_MASS_ACK``    ``RPT_MASS_ACK``                       none
    ``EVT_PHASE``       none                                   ``MD_PHASE``
    ``EVT_REFERENCE``   none                                   ``MD_REFERENCE``
+   ``EVT_IMPLIED``     ``RPT_FILL`` of the event's order      ``MD_TRADE``
+   ``EVT_IMPLIED_TOP`` none                                   ``MD_IMPLIED``
    ``EVT_NONE``        none                                   none
    =================== ====================================== ==================
 
@@ -132,6 +134,8 @@ event.
                         price, contra_leaves as leaves
    Uncross fill, bid    as Fill, aggressor, but with aggressor = 0
    Uncross fill, offer  as Fill, resting
+   Implied fill         aggressor, session, side, order_id, instrument,
+                        quantity[15:0], price, leaves, and implied = 1
    Control ack          session, instrument, client_id
    Mass ack             session, client_id
    ==================== ==========================================================
@@ -145,10 +149,13 @@ The following table gives the market-data fields taken from the event.
    ============== =====================================================
    Level          side, instrument, price, quantity
    Trade          side, instrument, price, quantity, auction
+   Implied trade  side, inverted when aggressor is 0, instrument, price,
+                  quantity, and implied = 1
    Auction        side, instrument, price, quantity, client_id[31:0] as
                   imbalance
    Phase          instrument, phase
    Reference      instrument, price
+   Implied top    the pair (``event_implied_pair``) as beat bits 237:133
    ============== =====================================================
 
 An uncross fill is an ``EVT_FILL`` with ``auction`` set. Its main fields
@@ -160,6 +167,16 @@ of every other fill carries ``auction`` 0.
 The trade update of a fill is queued in the same cycle as its two reports.
 It can leave before, between or after them, because the two channels are
 independent.
+
+An implied fill reaches the merger as one ``EVT_IMPLIED`` per order, the
+aggressor (``aggressor`` 1) first and then its two source orders
+(``aggressor`` 0). Each event gives one fill report with the implied bit
+(report bit 252) set and one trade update with the implied bit (update bit
+243) set and ``auction`` 0. The trade of a source order carries the
+opposite of the order's side, so each of the three trades shows the side
+of the incoming order on its own instrument. An ``EVT_IMPLIED_TOP`` gives
+one implied top update laid out as ``md_implied_t``, whose pair is the low
+105 bits of the event. Both implied bits are zero on every other beat.
 
 5. Channel numbering
 ====================
@@ -218,16 +235,18 @@ are placed in RAM through the RAM wrappers, and smaller ones are flops.
    Queue                  Entries Bits  Implementation
    ====================== ======= ===== =========================
    Order FIFO             258     70    ``hsm_fifo_ram``, 256 in RAM
-   Event FIFO per source  16      244   ``hsm_out_merger_fifo``
-   Report queue           4       290   ``hsm_out_merger_fifo``
-   Market-data queue      4       179   ``hsm_out_merger_fifo``
+   Event FIFO per source  16      245   ``hsm_out_merger_fifo``
+   Report queue           4       291   ``hsm_out_merger_fifo``
+   Market-data queue      4       180   ``hsm_out_merger_fifo``
    Report output buffer   2       257   ``hsm_fifo_flop``, beat and fill mark
    Market-data output     2       256   ``hsm_fifo_flop``
    buffer
    ====================== ======= ===== =========================
 
 The report queue keeps only the event fields that report beats use. The
-market-data queue holds the update already reduced to its fields.
+market-data queue holds the update already reduced to beat bits 243:133,
+placed as in the beat. The pair of an implied top update lies in the same
+bits, so every update type is formed into its beat alike.
 ``hsm_out_merger_fifo`` is a flop FIFO with a power-of-two depth that shows
 its two oldest entries and can take or give two entries in a cycle. The
 two oldest entries are copies held in output registers, loaded from the
@@ -253,13 +272,15 @@ after the transfer on the port. The following table gives them.
    ``stat.reject``          every ``RPT_REJECT`` beat transferred
    ``stat.reject_reason``   the reason of that reject, held until the next
    ``stat.fill``            the first report beat of every fill (one per
-                            fill, also for an uncross fill)
+                            fill, also for an uncross fill) and the report
+                            of the aggressor of every implied fill
    ``stat.md_update``       every market-data beat transferred
    ======================== ===============================================
 
-The first beat of a fill carries a mark beside it in the output buffer,
-because both beats of an uncross fill have aggressor 0. The fill strobe
-counts that mark.
+The first beat of a fill, and the aggressor's report of an implied fill,
+carries a mark beside it in the output buffer, because both beats of an
+uncross fill have aggressor 0. The fill strobe counts that mark, so an
+implied fill counts once.
 
 ``cfg.run`` is not used. The merger drains whatever it holds whether the
 engine runs or not, so that the engine can reach idle after a stop.
@@ -310,8 +331,11 @@ following table gives its properties.
                                 its source
    ``a_report_due``             report beats leave in the order their events were
                                 taken, each with the beats of section 4 and the
-                                ``global_seq`` of its entry, none lost or repeated
-   ``a_md_due``                 the same for market-data beats
+                                ``global_seq`` of its entry, none lost or
+                                repeated, and the implied bit set exactly on
+                                the reports of ``EVT_IMPLIED``
+   ``a_md_due``                 the same for market-data beats, the implied bit
+                                set exactly on the trades of ``EVT_IMPLIED``
    ============================ ===================================================
 
 Note that ``a_entry_seq_increasing`` fails if software loads a lower
@@ -446,56 +470,73 @@ beats are due. The following table gives the tests.
 
 .. table:: Unit tests
 
-   ====================== ================================================================
-   Test                   Content
-   ====================== ================================================================
-   ``merger_random_*``    2,000 or 5,000 random messages, up to 6 events per source,
-                          rates and backpressure changed every 200 messages
-   ``merger_reset_*``     random traffic with two resets in mid-traffic, each followed by
-                          a transfer on the order, direct and lane 0 inputs in the first
-                          cycle after reset
-   ``merger_directed``    latency of both paths, lane 1 backed up behind the end mark of
-                          lane 0 with 60 events, a skipped lane 0 that holds a later
-                          message, entries held back behind their events and the reverse,
-                          then random messages of up to 20 events per source
-   ``lib_count64``        the channel counter (``hsm_count64``) across six carries into
-                          the upper half, with the lower half forced close to its carry
-   ====================== ================================================================
+   =========================== =================================================================
+   Test                        Content
+   =========================== =================================================================
+   ``merger_random_*``         2,000 or 5,000 random messages, up to 6 events per source,
+                               rates and backpressure changed every 200 messages
+   ``merger_reset_*``          random traffic with two resets in mid-traffic, each followed by
+                               a transfer on the order, direct and lane 0 inputs in the first
+                               cycle after reset
+   ``merger_directed``         latency of both paths, lane 1 backed up behind the end mark of
+                               lane 0 with 60 events, a skipped lane 0 that holds a later
+                               message, entries held back behind their events and the reverse,
+                               then random messages of up to 20 events per source
+   ``merger_implied_1``        2,000 random messages as above, with implied fill events (mostly
+                               in groups of three) and implied top events among the lane events
+   ``merger_implied_2``        random traffic and resets as above, with the same implied events
+   ``merger_implied_directed`` two implied fills with their level and top events under each kind
+                               of backpressure, counting implied reports, implied trades, top
+                               updates and fill strobes, then 100 such fills on lanes 0 and 1 in
+                               turn, which must keep the market-data channel busy (600 beats in
+                               at most 608 cycles), then random messages with implied events
+   ``lib_count64``             the channel counter (``hsm_count64``) across six carries into
+                               the upper half, with the lower half forced close to its carry
+   =========================== =================================================================
 
-Every test passes in the simulator, and the three ``tb_merger`` variants
+Every test passes in the simulator, and the four ``tb_merger`` variants
 also pass when the testbench is built with Verilator.
 
 Fields that must be zero are filled with random values in every event, so
 a missing zero shows as a mismatch. Eight faults placed in the RTL by hand
 (drain order, resting side, data held on backpressure, valid in reset, end
 mark ignored, fill strobe, reason dropped, quantity width) were each caught
-by these tests.
+by these tests. Eight more in the implied paths (source trade side, implied
+bit of the report, implied bit of the trade, implied bit of the aggressor's
+trade only, fill mark on every implied report, pair moved by one bit,
+aggressor bit forced, contra leaves reported) were each caught by the three
+``merger_implied`` tests.
 
 13. Implementation
 ==================
 
 ``make synth`` builds the merger alone at full size for the slow corner at
 600 MHz, before layout, with 30 percent of the period for each port. The
-following table gives the result of that run on the release tree.
+following table gives the result of that run with the implied events.
 
 .. table:: Synthesis at full size (``make synth``)
 
    ====================== ==================================================
    Item                   Value
    ====================== ==================================================
-   Cells                  110,045
-   Registers              26,301
-   Worst setup slack      +45 ps before repair, from the count of the
-                          report queue into the low half of the report
-                          channel counter (``hsm_count64``)
-   Layout estimate        +39 ps, from the pending set into the second
-                          output register of an event FIFO
+   Cells                  110,815
+   Registers              26,407
+   Worst setup slack      +27 ps before repair, from the count of the
+                          market-data output buffer into the low half of
+                          the market-data channel counter (``hsm_count64``)
+   Layout estimate        +35 ps, from the pending set into the market-data
+                          queue
    RAM macros             4 register files of 128 x 64 (order FIFO)
    ====================== ==================================================
 
-Before the last round of RTL changes the same run met by 106 ps before
-repair and by 83 ps in the estimate, so both margins fell by some 45 to
-60 ps while the paths stayed the same.
+The release tree gave 110,045 cells, +45 ps before repair and +39 ps in
+the estimate. The merger without the implied paths, with the wider event
+and on the same machine as the table, gave 109,179 cells, +24 ps before
+repair on the same path and +61 ps in the estimate, into the report port.
+The estimate path moved to the market-data queue because the pair of an
+implied top update is selected in front of it. Before an earlier round of
+RTL changes the same run met by 106 ps before repair and by 83 ps in the
+estimate.
 
 The two-wide FIFO (``hsm_out_merger_fifo``) loads its output registers on
 compares of the registered count against each fill level, and the pushes
@@ -510,8 +551,8 @@ entries in output registers, so the drain selector starts from flops. The
 order FIFO keeps its count in a register whose steps are formed ahead of
 the pop.
 
-Most registers are the five event FIFOs (19,520 bits and two output
-registers of 244 bits each). They stay in flops
+Most registers are the five event FIFOs (19,600 bits and two output
+registers of 245 bits each). They stay in flops
 because each is just under 4,096 bits. A 128-entry FIFO in RAM would hold
 eight times as many events in four register-file macros per source, at the
 cost of two more cycles on the event path.

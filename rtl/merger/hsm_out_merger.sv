@@ -43,6 +43,7 @@ module hsm_out_merger
     logic                   late;
     logic [3:0]             kind;
     logic                   auction;
+    logic                   aggressor;
     logic [REASON_W-1:0]    reason;
     logic                   side;
     logic [INSTR_W-1:0]     instrument;
@@ -57,17 +58,37 @@ module hsm_out_merger
     logic [QTY_W-1:0]       contra_leaves;
   } report_item_t;
 
+  // Market-data items hold beat bits 243:133 as the beat places them. An
+  // implied top lies in the same bits, so the beat is formed alike for
+  // every type.
   typedef struct packed {
-    logic [SEQ_W-1:0]   seq;
-    logic               late;
-    logic [3:0]         md_type;
+    logic               implied;
     logic               auction;
-    logic               side;
-    logic [INSTR_W-1:0] instrument;
-    logic [PRICE_W-1:0] price;
-    logic [TOTAL_W-1:0] quantity;
     logic [TOTAL_W-1:0] imbalance;
     logic [1:0]         phase;
+    logic [TOTAL_W-1:0] quantity;
+    logic [PRICE_W-1:0] price;
+    logic [INSTR_W-1:0] instrument;
+    logic               side;
+  } md_fields_t;
+
+  localparam int MD_BODY_W = $bits(md_fields_t);
+
+  typedef struct packed {
+    logic [MD_BODY_W-IMPLIED_PAIR_W-1:0] reserved;
+    implied_pair_t                       pair;
+  } md_top_fields_t;
+
+  typedef union packed {
+    md_fields_t     update;
+    md_top_fields_t top;
+  } md_body_t;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    logic             late;
+    logic [3:0]       md_type;
+    md_body_t         body;
   } md_item_t;
 
   localparam int REPORT_ITEM_W = $bits(report_item_t);
@@ -82,6 +103,7 @@ module hsm_out_merger
       EVT_ACK:         return RPT_ACK;
       EVT_REJECT:      return RPT_REJECT;
       EVT_FILL:        return RPT_FILL;
+      EVT_IMPLIED:     return RPT_FILL;
       EVT_CANCELLED:   return RPT_CANCELLED;
       EVT_REPLACED:    return RPT_REPLACED;
       EVT_CONTROL_ACK: return RPT_CONTROL_ACK;
@@ -92,12 +114,14 @@ module hsm_out_merger
 
   function automatic logic [3:0] md_type(logic [3:0] kind);
     case (kind)
-      EVT_FILL:      return MD_TRADE;
-      EVT_LEVEL:     return MD_LEVEL;
-      EVT_AUCTION:   return MD_AUCTION;
-      EVT_PHASE:     return MD_PHASE;
-      EVT_REFERENCE: return MD_REFERENCE;
-      default:       return NO_BEAT;
+      EVT_FILL:        return MD_TRADE;
+      EVT_IMPLIED:     return MD_TRADE;
+      EVT_LEVEL:       return MD_LEVEL;
+      EVT_AUCTION:     return MD_AUCTION;
+      EVT_PHASE:       return MD_PHASE;
+      EVT_REFERENCE:   return MD_REFERENCE;
+      EVT_IMPLIED_TOP: return MD_IMPLIED;
+      default:         return NO_BEAT;
     endcase
   endfunction
 
@@ -110,6 +134,7 @@ module hsm_out_merger
     item.late            = late;
     item.kind            = evt.kind;
     item.auction         = evt.auction;
+    item.aggressor       = evt.aggressor;
     item.reason          = evt.reason;
     item.side            = evt.side;
     item.instrument      = evt.instrument;
@@ -126,38 +151,51 @@ module hsm_out_merger
   endfunction
 
   function automatic md_item_t to_md_item(event_t evt, logic [SEQ_W-1:0] seq, logic late);
-    md_item_t item;
-    item            = '0;
-    item.seq        = seq;
-    item.late       = late;
-    item.md_type    = md_type(evt.kind);
-    item.instrument = evt.instrument;
+    md_item_t   item;
+    md_fields_t fields;
+    item              = '0;
+    fields            = '0;
+    fields.instrument = evt.instrument;
     case (evt.kind)
       EVT_FILL: begin
-        item.auction  = evt.auction;
-        item.side     = evt.side;
-        item.price    = evt.price;
-        item.quantity = evt.quantity;
+        fields.auction  = evt.auction;
+        fields.side     = evt.side;
+        fields.price    = evt.price;
+        fields.quantity = evt.quantity;
+      end
+      EVT_IMPLIED: begin
+        fields.implied  = 1'b1;
+        fields.side     = evt.aggressor ? evt.side : !evt.side;
+        fields.price    = evt.price;
+        fields.quantity = evt.quantity;
       end
       EVT_LEVEL: begin
-        item.side     = evt.side;
-        item.price    = evt.price;
-        item.quantity = evt.quantity;
+        fields.side     = evt.side;
+        fields.price    = evt.price;
+        fields.quantity = evt.quantity;
       end
       EVT_AUCTION: begin
-        item.side      = evt.side;
-        item.price     = evt.price;
-        item.quantity  = evt.quantity;
-        item.imbalance = evt.client_id[TOTAL_W-1:0];
+        fields.side      = evt.side;
+        fields.price     = evt.price;
+        fields.quantity  = evt.quantity;
+        fields.imbalance = evt.client_id[TOTAL_W-1:0];
       end
       EVT_REFERENCE: begin
-        item.price = evt.price;
+        fields.price = evt.price;
       end
       EVT_PHASE: begin
-        item.phase = evt.phase;
+        fields.phase = evt.phase;
       end
       default: ;
     endcase
+    item.seq     = seq;
+    item.late    = late;
+    item.md_type = md_type(evt.kind);
+    if (evt.kind == EVT_IMPLIED_TOP) begin
+      item.body.top.pair = event_implied_pair(evt);
+    end else begin
+      item.body.update = fields;
+    end
     return item;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -442,17 +480,20 @@ module hsm_out_merger
   logic                             report_valid;
   logic                             report_ready;
   logic         [       BEAT_W-1:0] report_out_data;
-  logic                             report_out_first_fill;
+  logic                             report_out_fill_mark;
+  logic                             report_fill_mark;
   logic         [QUEUE_COUNT_W-1:0] report_out_count;
   logic                             report_beat_push;
   logic                             report_resting;
   logic                             report_is_fill;
+  logic                             report_is_implied;
   logic         [        SEQ_W-1:0] report_channel_seq;
   exec_report_t                     report_beat;
 
-  assign report_is_fill   = report_item.kind == EVT_FILL;
-  assign report_beat_push = report_item_valid && report_out_ready;
-  assign report_item_pop  = report_beat_push && (!report_is_fill || report_resting);
+  assign report_is_fill    = report_item.kind == EVT_FILL;
+  assign report_is_implied = report_item.kind == EVT_IMPLIED;
+  assign report_beat_push  = report_item_valid && report_out_ready;
+  assign report_item_pop   = report_beat_push && (!report_is_fill || report_resting);
 
   // A fill gives the aggressor beat, then the resting beat. An uncross fill
   // gives the bid, then the offer.
@@ -471,7 +512,7 @@ module hsm_out_merger
 
     evt                     = report_item;
     has_order               = evt.kind inside {EVT_ACK, EVT_REJECT, EVT_CANCELLED, EVT_REPLACED};
-    has_client              = evt.kind != EVT_FILL;
+    has_client              = !(evt.kind inside {EVT_FILL, EVT_IMPLIED});
 
     report_beat             = '0;
     report_beat.channel_seq = report_channel_seq;
@@ -510,6 +551,17 @@ module hsm_out_merger
         report_beat.tail.fill.leaves = evt.leaves;
       end
     end
+
+    // Each order of an implied fill has an event of its own
+    if (report_is_implied) begin
+      report_beat.aggressor         = evt.aggressor;
+      report_beat.side              = evt.side;
+      report_beat.order_id          = evt.order_id;
+      report_beat.quantity          = evt.quantity;
+      report_beat.tail.fill.price   = evt.price;
+      report_beat.tail.fill.leaves  = evt.leaves;
+      report_beat.tail.fill.implied = 1'b1;
+    end
   end
 
   hsm_count64 u_report_count (
@@ -519,8 +571,12 @@ module hsm_out_merger
       .value(report_channel_seq)
   );
 
-  // The first beat of each fill carries a mark beside the beat for the fill
-  // counter, because both beats of an uncross fill have aggressor 0
+  // The beat that the fill counter counts carries a mark beside it, because
+  // both beats of an uncross fill have aggressor 0. An implied fill is
+  // counted on the report of its aggressor.
+  assign report_fill_mark = (report_is_fill && !report_resting) ||
+      (report_is_implied && report_item.aggressor);
+
   hsm_fifo_flop #(
       .WIDTH(BEAT_W + 1),
       .DEPTH(QUEUE_DEPTH)
@@ -529,10 +585,10 @@ module hsm_out_merger
       .rst_n    (rst_n),
       .in_valid (report_beat_push),
       .in_ready (report_out_ready),
-      .in_data  ({report_is_fill && !report_resting, report_beat}),
+      .in_data  ({report_fill_mark, report_beat}),
       .out_valid(report_out_valid),
       .out_ready(report_ready),
-      .out_data ({report_out_first_fill, report_out_data}),
+      .out_data ({report_out_fill_mark, report_out_data}),
       .count    (report_out_count)
   );
 
@@ -565,13 +621,14 @@ module hsm_out_merger
     md_beat.global_seq  = md_item.seq;
     md_beat.late        = md_item.late;
     md_beat.md_type     = md_item.md_type;
-    md_beat.side        = md_item.side;
-    md_beat.instrument  = md_item.instrument;
-    md_beat.price       = md_item.price;
-    md_beat.quantity    = md_item.quantity;
-    md_beat.imbalance   = md_item.imbalance;
-    md_beat.auction     = md_item.auction;
-    md_beat.phase       = md_item.phase;
+    md_beat.implied     = md_item.body.update.implied;
+    md_beat.auction     = md_item.body.update.auction;
+    md_beat.imbalance   = md_item.body.update.imbalance;
+    md_beat.phase       = md_item.body.update.phase;
+    md_beat.quantity    = md_item.body.update.quantity;
+    md_beat.price       = md_item.body.update.price;
+    md_beat.instrument  = md_item.body.update.instrument;
+    md_beat.side        = md_item.body.update.side;
   end
 
   hsm_count64 u_md_count (
@@ -630,8 +687,8 @@ module hsm_out_merger
       if (stat.reject != (report_handshake && (report_sent.rpt_type == RPT_REJECT))) begin
         stat.reject <= report_handshake && (report_sent.rpt_type == RPT_REJECT);
       end
-      if (stat.fill != (report_handshake && report_out_first_fill)) begin
-        stat.fill <= report_handshake && report_out_first_fill;
+      if (stat.fill != (report_handshake && report_out_fill_mark)) begin
+        stat.fill <= report_handshake && report_out_fill_mark;
       end
       if (stat.md_update != md_handshake) begin
         stat.md_update <= md_handshake;

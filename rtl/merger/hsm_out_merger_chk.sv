@@ -163,8 +163,8 @@ module hsm_out_merger_chk
 
   a_known_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (take |-> take_evt.kind <= EVT_REFERENCE) and
-      (take_second |-> next_evt.kind <= EVT_REFERENCE))
+      (take |-> take_evt.kind <= EVT_IMPLIED_TOP) and
+      (take_second |-> next_evt.kind <= EVT_IMPLIED_TOP))
   else $error("event of unknown kind taken");
 
   a_pair_in_one_source :
@@ -191,10 +191,14 @@ module hsm_out_merger_chk
   // with the sequence number of their entry. The checks are made at the
   // clock edge and asserted one cycle later, because a combinational
   // process over the queues slowed the top-level simulation by a third.
+  // An implied top update has no instrument field, so the bits of its pair
+  // that lie in that field are expected there. implied is bit 252 of a
+  // report and bit 243 of an update.
   typedef struct packed {
     logic [SEQ_W-1:0]   seq;
     logic [3:0]         beat_type;
     logic [INSTR_W-1:0] instrument;
+    logic               implied;
   } beat_expect_t;
 
   event_t       arrived      [NUM_SOURCES] [$];
@@ -207,6 +211,7 @@ module hsm_out_merger_chk
   function automatic int report_count(event_t evt);
     case (evt.kind)
       EVT_FILL: return 2;
+      EVT_IMPLIED: return 1;
       EVT_ACK, EVT_REJECT, EVT_CANCELLED, EVT_REPLACED, EVT_CONTROL_ACK, EVT_MASS_ACK: return 1;
       default: return 0;
     endcase
@@ -216,10 +221,12 @@ module hsm_out_merger_chk
     beat_expect_t beat;
     beat.seq        = seq;
     beat.instrument = (evt.kind == EVT_MASS_ACK) ? '0 : evt.instrument;
+    beat.implied    = evt.kind == EVT_IMPLIED;
     case (evt.kind)
       EVT_ACK:         beat.beat_type = RPT_ACK;
       EVT_REJECT:      beat.beat_type = RPT_REJECT;
       EVT_FILL:        beat.beat_type = RPT_FILL;
+      EVT_IMPLIED:     beat.beat_type = RPT_FILL;
       EVT_CANCELLED:   beat.beat_type = RPT_CANCELLED;
       EVT_REPLACED:    beat.beat_type = RPT_REPLACED;
       EVT_CONTROL_ACK: beat.beat_type = RPT_CONTROL_ACK;
@@ -229,19 +236,28 @@ module hsm_out_merger_chk
   endfunction
 
   function automatic int md_count(event_t evt);
-    return (evt.kind inside {EVT_FILL, EVT_LEVEL, EVT_AUCTION, EVT_PHASE, EVT_REFERENCE}) ? 1 : 0;
+    return (evt.kind inside {EVT_FILL, EVT_LEVEL, EVT_AUCTION, EVT_PHASE, EVT_REFERENCE,
+                             EVT_IMPLIED, EVT_IMPLIED_TOP}) ? 1 : 0;
   endfunction
 
   function automatic beat_expect_t md_of(event_t evt, logic [SEQ_W-1:0] seq);
     beat_expect_t beat;
+    md_implied_t  top;
+    md_update_t   top_view;
+    top             = '0;
+    top.pair        = event_implied_pair(evt);
+    top_view        = md_update_t'(top);
     beat.seq        = seq;
-    beat.instrument = evt.instrument;
+    beat.implied    = evt.kind == EVT_IMPLIED;
+    beat.instrument = (evt.kind == EVT_IMPLIED_TOP) ? top_view.instrument : evt.instrument;
     case (evt.kind)
-      EVT_FILL:    beat.beat_type = MD_TRADE;
-      EVT_LEVEL:   beat.beat_type = MD_LEVEL;
-      EVT_AUCTION: beat.beat_type = MD_AUCTION;
-      EVT_PHASE:   beat.beat_type = MD_PHASE;
-      default:     beat.beat_type = MD_REFERENCE;
+      EVT_FILL:        beat.beat_type = MD_TRADE;
+      EVT_IMPLIED:     beat.beat_type = MD_TRADE;
+      EVT_LEVEL:       beat.beat_type = MD_LEVEL;
+      EVT_AUCTION:     beat.beat_type = MD_AUCTION;
+      EVT_PHASE:       beat.beat_type = MD_PHASE;
+      EVT_IMPLIED_TOP: beat.beat_type = MD_IMPLIED;
+      default:         beat.beat_type = MD_REFERENCE;
     endcase
     return beat;
   endfunction
@@ -273,12 +289,14 @@ module hsm_out_merger_chk
           ((report_expect.size() != 0) &&
            (report_beat.global_seq == report_expect[0].seq) &&
            (report_beat.rpt_type == report_expect[0].beat_type) &&
-           (report_beat.instrument == report_expect[0].instrument));
+           (report_beat.instrument == report_expect[0].instrument) &&
+           (report_beat.tail.fill.implied == report_expect[0].implied));
       md_checked = !(md_valid && md_ready) ||
           ((md_expect.size() != 0) &&
            (md_beat.global_seq == md_expect[0].seq) &&
            (md_beat.md_type == md_expect[0].beat_type) &&
-           (md_beat.instrument == md_expect[0].instrument));
+           (md_beat.instrument == md_expect[0].instrument) &&
+           (md_beat.implied == md_expect[0].implied));
       take_oldest <= take_checked;
       report_due  <= report_checked;
       md_due      <= md_checked;
@@ -325,11 +343,11 @@ module hsm_out_merger_chk
 
   a_report_due :
   assert property (@(posedge clk) disable iff (!rst_n) report_due)
-  else $error("report beat lost, repeated or out of sequence order");
+  else $error("report beat lost, repeated, out of sequence order or wrongly implied");
 
   a_md_due :
   assert property (@(posedge clk) disable iff (!rst_n) md_due)
-  else $error("market-data beat lost, repeated or out of sequence order");
+  else $error("market-data beat lost, repeated, out of sequence order or wrongly implied");
 
   a_known_controls :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -257,7 +257,8 @@ module hsm_top
     assign kind                  = lane_events[l].evt.kind;
     assign stat.lane_add[l]      = taken && (kind == EVT_ACK);
     assign stat.lane_cancel[l]   = taken && (kind == EVT_CANCELLED);
-    assign stat.lane_fill[l]     = taken && (kind == EVT_FILL);
+    assign stat.lane_fill[l]     = taken && ((kind == EVT_FILL) ||
+                                             ((kind == EVT_IMPLIED) && lane_events[l].evt.aggressor));
     assign stat.lane_uncross[l]  = taken && (kind == EVT_AUCTION);
     assign stat.lane_resting[l]  = STAT_RESTING_W'(resting);
 

@@ -64,6 +64,11 @@ module tb_merger;
   int              updates_seen;
   int              rejects_seen;
   int              fills_seen;
+  int              implied_reports_seen;
+  int              implied_trades_seen;
+  int              tops_seen;
+  int              md_first_cycle;
+  int              md_last_cycle;
   int              stat_reports;
   int              stat_updates;
   int              stat_rejects;
@@ -162,7 +167,10 @@ module tb_merger;
     end else begin
       if (report_if.tvalid && report_if.tready) begin
         report_beat = report_if.tdata;
-        reference.check_report(report_beat, cycle);
+        if (reference.check_report(report_beat, cycle)) fills_seen++;
+        if ((report_beat.rpt_type == RPT_FILL) && report_beat.tail.fill.implied) begin
+          implied_reports_seen++;
+        end
         if (report_if.tlast !== 1'b1) begin
           errors++;
           $display("MISMATCH report TLAST low at cycle %0d", cycle);
@@ -174,7 +182,10 @@ module tb_merger;
       if (md_if.tvalid && md_if.tready) begin
         md_beat = md_if.tdata;
         reference.check_update(md_if.tdata, cycle);
-        if (md_beat.md_type == MD_TRADE) fills_seen++;
+        if ((md_beat.md_type == MD_TRADE) && md_beat.implied) implied_trades_seen++;
+        if (md_beat.md_type == MD_IMPLIED) tops_seen++;
+        if (updates_seen == 0) md_first_cycle = cycle;
+        md_last_cycle = cycle;
         if (md_if.tlast !== 1'b1) begin
           errors++;
           $display("MISMATCH market-data TLAST low at cycle %0d", cycle);
@@ -223,6 +234,9 @@ module tb_merger;
     updates_seen         = 0;
     rejects_seen         = 0;
     fills_seen           = 0;
+    implied_reports_seen = 0;
+    implied_trades_seen  = 0;
+    tops_seen            = 0;
     stat_reports         = 0;
     stat_updates         = 0;
     stat_rejects         = 0;
@@ -399,6 +413,100 @@ module tb_merger;
     wait_drained();
   endtask
 
+  // ==========================================================================
+  // Implied fills and tops
+  // ==========================================================================
+
+  // The events of one implied fill as a lane gives them: the aggressor, its
+  // two sources, their two levels, then the implied tops of the message
+  task automatic push_implied_message(int lane, logic two_tops);
+    order_entry_t entry;
+    event_t events[$];
+    event_t evt;
+    implied_pair_t pair;
+
+    entry       = '0;
+    entry.seq   = stimulus.next_seq;
+    entry.lanes = NUM_LANES'(1 << lane);
+    stimulus.next_seq++;
+    stimulus.order_queue.push_back(entry);
+
+    for (int k = 0; k < 3; k++) begin
+      evt           = stimulus.random_event(EVT_IMPLIED, 1'b0);
+      evt.aggressor = k == 0;
+      events.push_back(evt);
+    end
+    events.push_back(stimulus.random_event(EVT_LEVEL, 1'b0));
+    events.push_back(stimulus.random_event(EVT_LEVEL, 1'b0));
+    pair = implied_pair_t'({$urandom, $urandom, $urandom, $urandom});
+    pair.two = two_tops;
+    if (!two_tops) pair.second = '0;
+    events.push_back(implied_top_event(pair, 1'b1));
+
+    foreach (events[i]) begin
+      stimulus.source_queue[lane+1].push_back(events[i]);
+      reference.expect_event(events[i], entry.seq, entry.late);
+    end
+  endtask
+
+  task automatic expect_beats(string name, int seen, int want);
+    if (seen != want) begin
+      errors++;
+      $display("MISMATCH %s: %0d beats, expected %0d", name, seen, want);
+    end
+  endtask
+
+  // Two implied fills under each kind of backpressure. Each gives three
+  // implied fill reports, three implied trades and one top update.
+  task automatic directed_implied_fill();
+    int rates[3][2] = '{'{100, 100}, '{5, 100}, '{100, 5}};
+    $display("directed: implied fills under backpressure");
+    set_all_rates(100);
+    foreach (rates[i]) begin
+      report_ready_rate = rates[i][0];
+      md_ready_rate     = rates[i][1];
+      wait_drained();
+      clear_counts();
+      push_implied_message(i, 1'b1);
+      push_implied_message(i, 1'b0);
+      wait_drained();
+      expect_beats("implied fill reports", implied_reports_seen, 6);
+      expect_beats("implied trades", implied_trades_seen, 6);
+      expect_beats("implied top updates", tops_seen, 2);
+      expect_beats("reports", reports_seen, 6);
+      expect_beats("updates", updates_seen, 12);
+      check_counts();
+      expect_beats("fill strobes", stat_fills, 2);
+    end
+  endtask
+
+  // Messages of one implied fill each on lanes 0 and 1 in turn. The
+  // market-data channel has six beats a message and must send one every
+  // cycle.
+  localparam int IMPLIED_MESSAGES = 100;
+  localparam int STREAM_SLACK = 8;
+
+  task automatic directed_implied_stream();
+    int span;
+    $display("directed: %0d implied fills back to back", IMPLIED_MESSAGES);
+    set_all_rates(100);
+    report_ready_rate = 100;
+    md_ready_rate     = 100;
+    wait_drained();
+    clear_counts();
+    for (int i = 0; i < IMPLIED_MESSAGES; i++) push_implied_message(i % 2, i % 3 == 0);
+    wait_drained();
+    span = md_last_cycle - md_first_cycle + 1;
+    $display("%0d market-data beats in %0d cycles", updates_seen, span);
+    expect_beats("updates", updates_seen, 6 * IMPLIED_MESSAGES);
+    if (span > updates_seen + STREAM_SLACK) begin
+      errors++;
+      $display("MISMATCH market-data channel idle for %0d cycles", span - updates_seen);
+    end
+    check_counts();
+    expect_beats("fill strobes", stat_fills, IMPLIED_MESSAGES);
+  endtask
+
   task automatic check_counts();
     if (stat_reports != reports_seen) begin
       errors++;
@@ -436,6 +544,7 @@ module tb_merger;
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("MESSAGES=%d", messages)) messages = 2000;
+    stimulus.implied = $test$plusargs("IMPLIED");
 
     for (int s = 0; s < NUM_SOURCES; s++) begin
       source_rate[s] = 100;
@@ -471,12 +580,21 @@ module tb_merger;
         run_random(messages / 4, 20);
         wait_drained();
       end
+      "implied": begin
+        stimulus.implied = 1'b1;
+        directed_implied_fill();
+        directed_implied_stream();
+        run_random(messages / 4, 20);
+        wait_drained();
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
     check_counts();
     $display("%0d messages, %0d reports and %0d updates checked in the last segment, %0d cycles",
              stimulus.messages_made, reports_seen, updates_seen, cycle);
+    $display("%0d implied fill reports, %0d implied trades and %0d implied top updates in it",
+             implied_reports_seen, implied_trades_seen, tops_seen);
     errors += reference.errors;
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -16,6 +16,7 @@ package tb_merger_pkg;
   class merger_reference;
 
     exec_report_t             reports        [$];
+    logic                     counted        [$];
     md_update_t               updates        [$];
     logic         [SEQ_W-1:0] report_channel;
     logic         [SEQ_W-1:0] md_channel;
@@ -28,6 +29,7 @@ package tb_merger_pkg;
 
     function void clear();
       reports.delete();
+      counted.delete();
       updates.delete();
       report_channel = '0;
       md_channel     = '0;
@@ -70,6 +72,17 @@ package tb_merger_pkg;
             beat.tail.fill.leaves = evt.contra_leaves;
           end
         end
+        EVT_IMPLIED: begin
+          beat.rpt_type = RPT_FILL;
+          beat.aggressor = evt.aggressor;
+          beat.side = evt.side;
+          beat.instrument = evt.instrument;
+          beat.order_id = evt.order_id;
+          beat.quantity = evt.quantity[15:0];
+          beat.tail.fill.price = evt.price;
+          beat.tail.fill.leaves = evt.leaves;
+          beat.tail.fill.implied = 1'b1;
+        end
         EVT_CONTROL_ACK: begin
           beat.rpt_type = RPT_CONTROL_ACK;
           beat.instrument = evt.instrument;
@@ -82,11 +95,14 @@ package tb_merger_pkg;
         default: $fatal(1, "reference asked for a report of kind %0d", evt.kind);
       endcase
       reports.push_back(beat);
+      counted.push_back(
+          ((evt.kind == EVT_FILL) && !resting) || ((evt.kind == EVT_IMPLIED) && evt.aggressor));
       report_channel++;
     endfunction
 
     function void expect_update(event_t evt, logic [SEQ_W-1:0] seq, logic late);
-      md_update_t beat;
+      md_update_t  beat;
+      md_implied_t top;
       beat             = '0;
       beat.channel_seq = md_channel;
       beat.global_seq  = seq;
@@ -115,6 +131,23 @@ package tb_merger_pkg;
           beat.md_type = MD_REFERENCE;
           beat.price   = evt.price;
         end
+        // A source order's trade carries the opposite of its own side
+        EVT_IMPLIED: begin
+          beat.md_type  = MD_TRADE;
+          beat.side     = evt.aggressor ? evt.side : !evt.side;
+          beat.price    = evt.price;
+          beat.quantity = evt.quantity;
+          beat.implied  = 1'b1;
+        end
+        EVT_IMPLIED_TOP: begin
+          top             = '0;
+          top.channel_seq = md_channel;
+          top.global_seq  = seq;
+          top.late        = late;
+          top.md_type     = MD_IMPLIED;
+          top.pair        = event_implied_pair(evt);
+          beat            = md_update_t'(top);
+        end
         default: $fatal(1, "reference asked for an update of kind %0d", evt.kind);
       endcase
       updates.push_back(beat);
@@ -130,7 +163,12 @@ package tb_merger_pkg;
           expect_report(evt, seq, late, 1'b1);
           expect_update(evt, seq, late);
         end
-        EVT_LEVEL, EVT_AUCTION, EVT_PHASE, EVT_REFERENCE: expect_update(evt, seq, late);
+        EVT_IMPLIED: begin
+          expect_report(evt, seq, late, 1'b0);
+          expect_update(evt, seq, late);
+        end
+        EVT_LEVEL, EVT_AUCTION, EVT_PHASE, EVT_REFERENCE, EVT_IMPLIED_TOP:
+        expect_update(evt, seq, late);
         default: ;
       endcase
     endfunction
@@ -151,13 +189,16 @@ package tb_merger_pkg;
       end
     endfunction
 
-    function void check_report(exec_report_t got, int cycle);
+    // Returns whether the fill counter must count this beat
+    function logic check_report(exec_report_t got, int cycle);
       exec_report_t want;
+      logic         fill;
       if (reports.size() == 0) begin
         mismatch("report beat with none expected", cycle);
-        return;
+        return 1'b0;
       end
       want = reports.pop_front();
+      fill = counted.pop_front();
       check_field("report", "channel_seq", got.channel_seq, want.channel_seq, cycle);
       check_field("report", "global_seq", got.global_seq, want.global_seq, cycle);
       check_field("report", "rpt_type", 64'(got.rpt_type), 64'(want.rpt_type), cycle);
@@ -173,6 +214,7 @@ package tb_merger_pkg;
                   cycle);
       check_field("report", "reserved", 64'(got.tail.client.reserved),
                   64'(want.tail.client.reserved), cycle);
+      return fill;
     endfunction
 
     function void check_update(md_update_t got, int cycle);
@@ -193,7 +235,17 @@ package tb_merger_pkg;
       check_field("md", "phase", 64'(got.phase), 64'(want.phase), cycle);
       check_field("md", "imbalance", 64'(got.imbalance), 64'(want.imbalance), cycle);
       check_field("md", "auction", 64'(got.auction), 64'(want.auction), cycle);
+      check_field("md", "implied", 64'(got.implied), 64'(want.implied), cycle);
       check_field("md", "reserved", 64'(got.reserved), 64'(want.reserved), cycle);
+      if (want.md_type == MD_IMPLIED) check_top(md_implied_t'(got), md_implied_t'(want), cycle);
+    endfunction
+
+    // The same bits again, named as the implied top layout names them
+    function void check_top(md_implied_t got, md_implied_t want, int cycle);
+      check_field("top", "first", 64'(got.pair.first), 64'(want.pair.first), cycle);
+      check_field("top", "two", 64'(got.pair.two), 64'(want.pair.two), cycle);
+      check_field("top", "second", 64'(got.pair.second), 64'(want.pair.second), cycle);
+      check_field("top", "reserved", 64'(got.reserved), 64'(want.reserved), cycle);
     endfunction
 
   endclass
@@ -210,11 +262,13 @@ package tb_merger_pkg;
     logic            [SEQ_W-1:0] next_seq;
     int                          messages_made;
     merger_reference             reference;
+    logic                        implied;
 
     function new(merger_reference reference);
       this.reference = reference;
       messages_made  = 0;
       next_seq       = '0;
+      implied        = 1'b0;
     endfunction
 
     function void clear();
@@ -244,6 +298,9 @@ package tb_merger_pkg;
           default: return EVT_REFERENCE;
         endcase
       end
+      if (implied && ($urandom_range(3) == 0)) begin
+        return ($urandom_range(2) == 0) ? EVT_IMPLIED_TOP : EVT_IMPLIED;
+      end
       case ($urandom_range(
           9
       ))
@@ -261,12 +318,27 @@ package tb_merger_pkg;
     // Adds one message: its order entry, its events on each named source and
     // the beats the reference expects, in drain order. Source long_source
     // gets long_events events.
+    // Most implied fills come as the lane gives them, the aggressor and its
+    // two sources. The rest are lone events with a random aggressor bit.
+    function void add_events(ref event_t events[$], input logic [3:0] kind);
+      event_t evt;
+      if ((kind == EVT_IMPLIED) && ($urandom_range(3) != 0)) begin
+        for (int k = 0; k < 3; k++) begin
+          evt           = random_event(kind, 1'b0);
+          evt.aggressor = k == 0;
+          events.push_back(evt);
+        end
+      end else begin
+        events.push_back(random_event(kind, 1'b0));
+      end
+    endfunction
+
     function void add_message(logic direct, logic [NUM_LANES-1:0] lanes, int max_events,
                               int long_source, int long_events);
       order_entry_t entry;
       logic [NUM_SOURCES-1:0] sources;
       int count;
-      event_t evt;
+      event_t events[$];
 
       entry        = '0;
       entry.seq    = next_seq;
@@ -288,10 +360,16 @@ package tb_merger_pkg;
             source_queue[s].push_back(random_event(EVT_NONE, 1'b1));
           end
 
+          events.delete();
           for (int i = 0; i < count; i++) begin
-            evt = random_event(random_kind(s), i == count - 1);
-            source_queue[s].push_back(evt);
-            reference.expect_event(evt, entry.seq, entry.late);
+            add_events(events, random_kind(s));
+          end
+          if (events.size() != 0) begin
+            events[$].last = 1'b1;
+          end
+          foreach (events[i]) begin
+            source_queue[s].push_back(events[i]);
+            reference.expect_event(events[i], entry.seq, entry.late);
           end
         end
       end
