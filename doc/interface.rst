@@ -451,11 +451,18 @@ Instrument table
 ----------------
 
 Each of the 1,024 instrument entries holds a lane, a lane-local index, a
-band base price, a reference price, a phase and a configured flag. The band
-of an instrument is ``base`` to ``base + 255`` ticks, and the level of a
-price is ``price - base``. Lane, local index and base may be written only
-while the engine is stopped. The phase and reference price change in-band by
-control messages, between two messages in sequence order.
+band base price, a reference price, a phase, a configured flag, a kind and
+two links. The band of an instrument is ``base`` to ``base + 255`` ticks,
+and the level of a price is ``price - base``. Lane, local index and base may
+be written only while the engine is stopped. The phase and reference price
+change in-band by control messages, between two messages in sequence order.
+
+An entry of kind 0 is an outright and an entry of kind 1 a spread. A
+configured spread names its front leg in link 0 and its back leg in link 1.
+An outright names in its links the spreads of which it is a leg, and these
+links are kept by the engine. A spread and its two legs form a relation,
+which software sets up and removes through the instrument window under the
+rules of the Registers section.
 
 Phases
 ------
@@ -696,7 +703,8 @@ Every execution report is one beat. The following table gives its fields.
    client_id        251:204   48    Client order ID (not in fills)
    price            235:204   32    Fill price (fills only)
    leaves           251:236   16    Open quantity after the fill (fills only)
-   reserved         255:252   4     Zero
+   implied          252       1     Fill: 1 for an implied fill, else 0
+   reserved         255:253   3     Zero
    ================ ========= ===== ===============================================
 
 The following table gives the content of each report type. Fields not
@@ -718,6 +726,11 @@ named are zero.
                   instrument, fill quantity and price. An
                   uncross fill gives the bid's report then the offer's,
                   both with aggressor 0
+   Implied fill   one report for the incoming order (aggressor 1) at the
+                  implied price, then one for each source order
+                  (aggressor 0) at its own level price, all with implied
+                  1. Each has its own session, instrument, side, order ID,
+                  price and leaves, and the common fill quantity
    Cancelled      session, instrument, side and order ID of the cancelled
                   order, quantity cancelled, cancel reason, and the client
                   ID of the message when it came from the order's own add,
@@ -741,7 +754,7 @@ Every market-data update is one beat. The following table gives its fields.
    channel_seq      63:0      64    Market-data channel sequence number
    global_seq       127:64    64    Sequence number of the message
    type             131:128   4     1 level, 2 trade, 3 phase, 4 auction,
-                                    5 reference price
+                                    5 reference price, 6 implied top
    late             132       1     The message was late
    side             133       1     Level: its side. Trade: the incoming side.
                                     Auction: the side with the surplus (0 bid,
@@ -755,7 +768,9 @@ Every market-data update is one beat. The following table gives its fields.
    imbalance        241:210   32    Auction update: imbalance quantity
    auction          242       1     Trade update: the trade is part of an
                                     uncross
-   reserved         255:243   13    Zero
+   implied          243       1     Trade update: the trade is part of an
+                                    implied fill
+   reserved         255:244   12    Zero
    ================ ========= ===== ===============================================
 
 A level price is ``base + level`` of its instrument. A fill gives one trade
@@ -763,6 +778,46 @@ update, and a level update carries the visible total after the change, 0
 when the level is empty. An auction update carries the uncross price, the executable volume and
 the imbalance at that price. One of zero volume carries the reference
 price, imbalance 0 and side 0.
+
+An implied fill gives one trade update per order, on that order's
+instrument and at the price of its report. Its side is the incoming side
+on that instrument: the aggressor's own side for the aggressor's
+instrument, and the opposite of the source order's side for a source
+instrument.
+
+Implied top updates
+-------------------
+
+An implied top update (type 6) carries one or two implied tops. A top is
+the best implied price and its quantity for one instrument and side, given
+as a level of the instrument's band, so its price is ``base + level``. The
+update has ``channel_seq``, ``global_seq``, type and late in the bits of
+every update, and the following table gives its other fields.
+
+.. table:: Implied top update fields
+
+   ================ ========= ===== ===============================================
+   Field            Bits      Width Meaning
+   ================ ========= ===== ===============================================
+   instrument 0     142:133   10    Instrument of the first top
+   side 0           143       1     0 implied bid, 1 implied ask
+   exists 0         144       1     An implied price exists
+   level 0          152:145   8     Level of the implied price, 0 when none
+   quantity 0       184:153   32    Implied quantity, 0 when none
+   two              185       1     The update carries a second top
+   instrument 1     195:186   10    Second top, as the first, all 0 when two is 0
+   side 1           196       1
+   exists 1         197       1
+   level 1          205:198   8
+   quantity 1       237:206   32
+   reserved         255:238   18    Zero
+   ================ ========= ===== ===============================================
+
+A top is published when it differs from the last one published for that
+instrument and side, and a top with ``exists`` 0 withdraws the implied
+price. The tops of a message follow its other updates, in ascending
+instrument number and bid before ask, two to an update. Only the last
+update of a message may carry one.
 
 Ordering and numbering
 ----------------------
@@ -782,9 +837,11 @@ The APB4 port reaches 32-bit registers at the byte addresses below. Writes
 honour PSTRB per byte, and PPROT is ignored. An access to an unmapped or
 unaligned address, an INSTR_CMD write of 2 while the engine is not stopped,
 and a KILL_SESSION write while an earlier kill is pending complete with
-PSLVERR and no effect. A write to a read-only register is ignored, and a
-write-only register reads as 0. A 64-bit value is read as LO then HI, and
-reading LO latches HI. The following table gives the map.
+PSLVERR and no effect, as does an INSTR_CMD write of 2 that breaks a rule
+of the instrument table (Instrument table writes, below). A write to a
+read-only register is ignored, and a write-only register reads as 0. A
+64-bit value is read as LO then HI, and reading LO latches HI. The following
+table gives the map.
 
 .. table:: Register map
 
@@ -829,8 +886,12 @@ reading LO latches HI. The following table gives the map.
    0x0A4   INSTR_BASE          RW     0          Band base price, signed
    0x0A8   INSTR_REF           RW     0          Reference price, signed
    0x0AC   INSTR_INFO          RW     0          [1:0] lane, [9:2] local index,
-                                                 [11:10] phase, [12] configured
+                                                 [11:10] phase, [12] configured,
+                                                 [13] kind, [15:14] link valid (RO)
    0x0B0   INSTR_CMD           WO     ..         1 read entry, 2 write entry
+   0x0B4   INSTR_LEGS          RW     0          [9:0] link 0, [25:16] link 1
+   0x0B8   INSTR_STATUS        RO     0          [3:0] outcome of the last INSTR_CMD
+                                                 write of 2
    0x100   CNT_RELEASED        RO     0          Messages released (LO, HI at +4)
    0x108   CNT_LATE            RO     0          Late messages
    0x110   CNT_STALL_JOURNAL   RO     0          Cycles the journal held a release
@@ -891,6 +952,55 @@ and every port are idle, which STATUS.IDLE shows. The journal may still be
 writing records then, and JRN_COMMIT shows its progress. Counters lag their
 events by one cycle.
 
+Instrument table writes
+-----------------------
+
+Software writes a spread by setting kind 1 in INSTR_INFO and the front and
+back legs in INSTR_LEGS before the INSTR_CMD write of 2. For an outright
+the INSTR_LEGS value of the write is ignored. An INSTR_CMD read loads
+INSTR_LEGS and INSTR_INFO[15:14] from the entry, so they then show the
+links of the entry. The link valid bits are read-only and keep the value of
+the last read.
+
+An entry holds a relation when it is a configured spread or an outright
+with a link. A new spread is a write of kind 1 with the configured flag set
+to an entry that holds no relation. A spread is removed by a write of its
+entry with the configured flag clear or with kind 0. Every instrument in a
+relation, spread or leg, holds one of the 64 relation slots of its lane.
+
+Every INSTR_CMD write of 2 leaves its outcome in INSTR_STATUS, and an
+INSTR_CMD read leaves INSTR_STATUS unchanged. A refused write completes
+with PSLVERR and changes nothing else. The rules are checked in the order
+of the following table, and the first that fails gives the code.
+
+.. table:: Instrument write outcomes
+
+   ===== ========== ================================================================
+   Code  Name       The write is refused when
+   ===== ========== ================================================================
+   1     RUNNING    the engine is not stopped
+   7     OPEN       it removes a spread while the spread or one of its legs is OPEN
+   6     LOCKED     its entry holds a relation, it is not a removal, and it changes
+                    the lane, local index, base, kind, configured flag, phase or,
+                    for a spread, a leg
+   2     LEGS       it makes a new spread whose two legs are equal, whose leg is the
+                    spread itself, or whose leg is not a configured outright on the
+                    spread's lane
+   7     OPEN       it makes a new spread written OPEN, or with a leg that is OPEN
+   3     LEG_FULL   it makes a new spread with a leg that is a leg of two spreads
+   4     SAME_LEGS  it makes a new spread whose legs a configured spread already
+                    joins, in either order
+   5     SLOTS      it makes a new spread that would bring its lane above 64
+                    instruments in a relation. The spread needs a slot, and so does
+                    each leg in no relation yet
+   0     OK         no rule fails, and the write is accepted
+   ===== ========== ================================================================
+
+A write of an entry that holds a relation and changes only its reference
+price is accepted. When a new spread is accepted, each leg takes it in its
+first free link. When a spread is removed, its links are cleared and each
+leg drops it from the link that names it.
+
 Register access timing
 ----------------------
 
@@ -910,7 +1020,10 @@ and PSTRB and PPROT have no effect on it.
    Write below 0x200, other than a table command         0
    Write at 0x200 or above                               1
    Read, at any address                                  1
-   INSTR_CMD write of 2, engine stopped                  2
+   INSTR_CMD write of 2, engine stopped, entry in no     2
+   relation and no new spread
+   INSTR_CMD write of 2, engine stopped, entry in a      10
+   relation or a new spread, accepted or refused
    INSTR_CMD read of 1, engine stopped or running        2
    SESS_CMD write of 2                                   2 to 6
    SESS_CMD read of 1                                    4 to 8
@@ -932,12 +1045,19 @@ all-instruments walk. A message or walk step that needs the RAM in that
 cycle waits one cycle. An INSTR_CMD read therefore takes 2 wait states
 while messages flow, during a walk and under any backpressure on the
 report, market-data and journal channels. An INSTR_CMD write is refused
-unless the engine is stopped, so it also takes exactly 2 wait states.
+unless the engine is stopped, so it meets no message. A write of an entry
+in no relation that makes no spread is acknowledged in the cycle after its
+request and takes 2 wait states. A write of an entry that holds a relation,
+or of a new spread, reads the entry and both legs, checks the rules and
+writes the entry and both legs before the acknowledge. It takes 10 wait
+states whatever its outcome.
 
 A SESS_CMD or INSTR_CMD write of 0 or 3 starts no table access and takes 0
-wait states, as does a refused INSTR_CMD write. The unit test ``csr_timing``
-(``make test T=csr_timing``) checks the register block's part of every row
-against a table model with a known acknowledge delay. The top-level test
+wait states, as does an INSTR_CMD write refused with RUNNING. The unit test
+``csr_timing`` (``make test T=csr_timing``) checks the register block's part
+of every row against a table model with a known acknowledge delay, and the
+router tests ``router_relations`` check that the router acknowledges every
+instrument write 1 or 9 cycles after its request. The top-level test
 ``top_apb_timing`` (``make test T=top_apb_timing``) counts the wait states
 on the APB pins of every register of the map and of both windows while
 stopped, of SESS_CMD accesses to a port that takes messages at line rate,

@@ -17,7 +17,7 @@ A write below 0x200 is decoded in its setup phase, takes effect at the end
 of that cycle and completes in the first access cycle. Each register
 merges the byte strobes over its own value. Every other transfer decodes
 its address in the setup phase into one select flop for each of the 98
-64-bit values and 27 registers that can be read, ORs the selected values
+64-bit values and 29 registers that can be read, ORs the selected values
 in the first access cycle and completes in the second, so it takes exactly
 one wait state. The setup phase thus holds only compares of the address
 with constants, and the wait state only the OR of the selected values. A table command (SESS_CMD or INSTR_CMD of 1 or
@@ -29,6 +29,8 @@ A transfer completes with PSLVERR and no effect in the following cases:
 
 * an address that is not in the map, or not 32-bit aligned;
 * INSTR_CMD written with 2 while the engine is not stopped;
+* INSTR_CMD written with 2 for an entry that the router refuses under the
+  instrument table rules;
 * KILL_SESSION written while an earlier kill request is still pending.
 
 A write to a read-only register is ignored without error, and a
@@ -154,8 +156,9 @@ A session table command uses SESS_INDEX to pick the port (bits 11:8) and
 the entry (bits 7:0). Command 2 writes SESS_DATA0 to SESS_DATA3 and
 SESS_FLAGS into the entry, and command 1 reads the entry into the same
 registers. The instrument table works the same way with INSTR_INDEX,
-INSTR_BASE, INSTR_REF and INSTR_INFO. A command sets the request of the
-table in the cycle after the setup phase and holds it until the table
+INSTR_BASE, INSTR_REF, INSTR_INFO and INSTR_LEGS. A command sets the
+request of the table in the cycle after the setup phase and holds it until
+the table
 acknowledges, and PREADY follows the acknowledge by one cycle. A table
 command therefore takes at least one wait state. The index and data
 registers are copied into the request as it is set, so the request fields
@@ -163,12 +166,27 @@ keep their values between commands. Commands 0 and 3 complete at once and
 do nothing. The router grants an instrument command its table RAM in the
 cycle of the request, so an instrument read takes the same wait states
 while messages flow as while the engine is stopped, whatever the
-backpressure on the outputs.
+backpressure on the outputs. A write of an entry in a relation or of a new
+spread waits for the checks and writes of the router, and the wait states
+of each case are given in the Interface specification, section "Register
+access timing".
 
 An instrument write is refused unless the engine is stopped. A session
 write is allowed during traffic and takes effect at no defined sequence
 number. The local index of an instrument must be below the lane size of the
 build (256 full size, 64 reduced), which the block does not check.
+
+The rules of spreads and relations are checked by the router, which holds
+the table. The block refuses an instrument write itself only while the
+engine is not stopped, with code RUNNING and no table access. Every other
+write goes to the router, which returns its outcome on ``instr_status`` of
+``hsm_cfg_if`` with the acknowledge. The block completes the write with
+PSLVERR when the outcome is not OK and keeps the outcome in INSTR_STATUS
+until the next write of 2. The codes and rules are given in the Interface
+specification, section "Registers". The link valid bits of INSTR_INFO are
+read-only and change only with a read, so a write of INSTR_INFO leaves them
+as the last read left them. A write sends link valid 0 to the router,
+which sets the links itself.
 
 The following table gives how the window registers map onto the table
 words.
@@ -187,7 +205,11 @@ words.
    Instrument   41:10         INSTR_BASE
    Instrument   73:42         INSTR_REF
    Instrument   75:74         INSTR_INFO[11:10] phase
-   Instrument   76            INSTR_INFO[12] configured
+   Instrument   76            INSTR_INFO[13] kind
+   Instrument   86:77         INSTR_LEGS[9:0] link 0
+   Instrument   96:87         INSTR_LEGS[25:16] link 1
+   Instrument   98:97         INSTR_INFO[15:14] link valid, read only
+   Instrument   99            INSTR_INFO[12] configured
    ============ ============= ===========================================
 
 6 Counters and 64-Bit Values
@@ -274,9 +296,12 @@ tests.
                   seq_base_load and jrn_retry pulses, the consumer load held while
                   the journal sleeps and taken once when it wakes, 300 unmapped or
                   unaligned accesses, kill requests
-   csr_tables     300 session and 200 instrument window commands with random
-                  acknowledge delays, refused instrument writes while running or not
-                  idle, unknown commands
+   csr_tables     300 session and 300 instrument window commands with random
+                  acknowledge delays, a third of the instrument writes refused by
+                  the table with a random code, INSTR_STATUS and PSLVERR of every
+                  write, INSTR_LEGS and the read-only link valid bits, refused
+                  instrument writes while running (RUNNING) or not idle, unknown
+                  commands
    csr_counters   Random events on every engine, port and lane counter and random
                   RESTING values, 1,500 LO then HI reads, 300 interleaved pairs, a
                   LO read of one kind of pair between the LO and HI of another,
@@ -287,42 +312,50 @@ tests.
                   KILL_SESSION write or a port counter read, and a full read-back of
                   the reset values
    csr_timing     Wait states of every register, unmapped access and table command
-                  against table models that acknowledge after 0 to 7 cycles, and
+                  against table models that acknowledge after 0 to 7 cycles, an
+                  instrument write refused by the table at every delay, and
                   INSTR_CMD while running against an acknowledge in the cycle after
                   the request, as the router gives it
+   csr_router     The block and the router together (one lane): outright writes in 2
+   _window        wait states, spread writes, refusals and removals in 10, a write
+                  while running in 0, INSTR_STATUS, INSTR_LEGS and the link valid
+                  bits after reads, and the relation writes with values the test
+                  works out itself
    ============== ==================================================================
 
 The tests ``csr_regs``, ``csr_regs_seed2``, ``csr_tables``, ``csr_counters``,
 ``csr_counters_seed2``, ``csr_reset``, ``csr_regs_one_lane``,
-``csr_counters_one_lane``, ``csr_timing`` and ``csr_timing_one_lane`` pass
-(``make test T='csr_*'``). ID is expected from its fields in section 2. Every transfer
-takes the wait states given in section 1 exactly. The counter preload writes
+``csr_counters_one_lane``, ``csr_timing``, ``csr_timing_one_lane`` and
+``csr_router_window`` pass (``make test T='csr_*'``). ID is expected from
+its fields in section 2. Every transfer takes the wait states given in
+section 1 exactly. The counter preload writes
 the counter flops from the testbench, because a real wrap takes 2^32
 events. No committed test changes an enable at the top level. A hand run
 of the top-level random matching test on one and four lanes, with ACTIVITY
 cleared to a random value and set again 60 times during 3,000 messages,
 passed its scoreboard.
 
-The block was synthesized by ``make synth`` on the release tree (slow
-corner, ``syn/hsm_unit.sdc``, 1,667 ps clock). The following table gives
-the result.
+The block was synthesized by ``make synth SYNTH_UNITS='hsm_csr:1'`` (slow
+corner, ``syn/hsm_unit.sdc``, 1,667 ps clock) with INSTR_LEGS and
+INSTR_STATUS. The following table gives the result.
 
 .. table:: Synthesis of hsm_csr
 
    ========================== ===================
    Figure                     Value
    ========================== ===================
-   Cells                      45,669
-   Registers                  9,904
-   Area                       6,155.6 um2
+   Cells                      45,891
+   Registers                  9,954
+   Area                       6,178.8 um2
    Worst slack before repair  0 ps at a latch,
-                              +66 ps at a flop
-   Slack, layout estimate     +108 ps
+                              +73 ps at a flop
+   Slack, layout estimate     +88 ps
    ========================== ===================
 
-The worst endpoints are the enable latches of the resting count gates of
-lanes 0 and 2 (``u_resting_gate``), whose enables arrive from the
-``lane_resting`` inputs after the latch opens. The report gives a latch
+On the release tree the block had 45,669 cells, 9,904 registers, +66 ps
+at a flop and +108 ps in the estimate. The worst endpoints are the enable
+latches of the resting count gates (``u_resting_gate``), whose enables
+arrive from the ``lane_resting`` inputs after the latch opens. The report gives a latch
 that borrows time a slack of 0, and synthesis holds the latch model of
 ``hsm_clock_gate`` in this run.
 

@@ -46,6 +46,8 @@
 #define HSM_INSTR_REF                  0x0A8u
 #define HSM_INSTR_INFO                 0x0ACu
 #define HSM_INSTR_CMD                  0x0B0u
+#define HSM_INSTR_LEGS                 0x0B4u
+#define HSM_INSTR_STATUS               0x0B8u
 
 /* Counters are 64-bit LO/HI pairs. Reading LO latches HI. */
 #define HSM_CNT_RELEASED               0x100u
@@ -149,6 +151,26 @@
 #define HSM_INSTR_INFO_PHASE_MASK      0x00000C00u
 #define HSM_INSTR_INFO_PHASE_SHIFT     10u
 #define HSM_INSTR_INFO_CONFIGURED      0x00001000u
+#define HSM_INSTR_INFO_SPREAD          0x00002000u
+#define HSM_INSTR_INFO_LINK0_VALID     0x00004000u
+#define HSM_INSTR_INFO_LINK1_VALID     0x00008000u
+
+/* Spread legs, or the spreads of an outright */
+#define HSM_INSTR_LEGS_LINK0_MASK      0x000003FFu
+#define HSM_INSTR_LEGS_LINK0_SHIFT     0u
+#define HSM_INSTR_LEGS_LINK1_MASK      0x03FF0000u
+#define HSM_INSTR_LEGS_LINK1_SHIFT     16u
+
+/* INSTR_STATUS outcome of the last INSTR_CMD write */
+#define HSM_INSTR_STATUS_MASK          0x0000000Fu
+#define HSM_TABLE_OK                   0u
+#define HSM_TABLE_RUNNING              1u
+#define HSM_TABLE_LEGS                 2u
+#define HSM_TABLE_LEG_FULL             3u
+#define HSM_TABLE_SAME_LEGS            4u
+#define HSM_TABLE_SLOTS                5u
+#define HSM_TABLE_LOCKED               6u
+#define HSM_TABLE_OPEN                 7u
 
 #define HSM_PHASE_CLOSED               0u
 #define HSM_PHASE_PREOPEN              1u

@@ -54,6 +54,8 @@ module hsm_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_INSTR_REF = 12'h0A8;
   localparam logic [APB_ADDR_W-1:0] ADDR_INSTR_INFO = 12'h0AC;
   localparam logic [APB_ADDR_W-1:0] ADDR_INSTR_CMD = 12'h0B0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_INSTR_LEGS = 12'h0B4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_INSTR_STATUS = 12'h0B8;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTERS = 12'h100;
 
   // ID: block code, major and minor version of the register map
@@ -79,7 +81,7 @@ module hsm_csr
   localparam int SESS_WORDS = SESSION_ENTRY_W / APB_DATA_W;
   localparam int JRN_BASE_LO_W = APB_DATA_W - 12;
   localparam int JRN_BASE_HI_W = AXI_ADDR_W - APB_DATA_W;
-  localparam int INFO_W = 13;
+  localparam int INFO_W = 14;
   localparam logic [MAX_LANES-1:0] LANES_PRESENT = MAX_LANES'((1 << NUM_LANES) - 1);
 
   // Port and lane counter groups at 0x200 and above
@@ -147,7 +149,13 @@ module hsm_csr
   logic [         PRICE_W-1:0] instr_base_q;
   logic [         PRICE_W-1:0] instr_ref_q;
   logic [          INFO_W-1:0] instr_info_q;
+  logic [                 1:0] instr_links_q;
+  logic [         INSTR_W-1:0] instr_leg0_q;
+  logic [         INSTR_W-1:0] instr_leg1_q;
+  logic [                 3:0] instr_status_q;
   logic                        instr_ack;
+  logic                        instr_refused;
+  logic                        instr_error;
 
   // Counters and latched halves
   logic [                63:0] count_value       [NUM_COUNTERS];
@@ -201,10 +209,12 @@ module hsm_csr
   assign instr_start = do_write && (apb.paddr == ADDR_INSTR_CMD) &&
       ((command == CMD_READ) || ((command == CMD_WRITE) && stopped));
 
-  // Refused writes complete with an error and change nothing
+  // Refused writes complete with an error and change nothing. The router
+  // refuses instrument writes of its own with the acknowledge.
   assign write_mapped = register_mapped(apb.paddr);
-  assign refuse = !write_mapped ||
-      (do_write && (apb.paddr == ADDR_INSTR_CMD) && (command == CMD_WRITE) && !stopped) ||
+  assign instr_refused = do_write && (apb.paddr == ADDR_INSTR_CMD) && (command == CMD_WRITE) &&
+      !stopped;
+  assign refuse = !write_mapped || instr_refused ||
       (do_write && (apb.paddr == ADDR_KILL_SESSION) && (kill_req_q != '0));
 
   always_ff @(posedge clk) begin
@@ -221,7 +231,7 @@ module hsm_csr
         pslverr_q <= !stage_mapped_q;
       end else if (busy_q && (sess_ack_any || instr_ack)) begin
         ready_q   <= 1'b1;
-        pslverr_q <= 1'b0;
+        pslverr_q <= instr_ack && instr_error;
       end else if (ready_q && apb.psel && apb.penable) begin
         ready_q <= 1'b0;
       end
@@ -275,7 +285,7 @@ module hsm_csr
       ADDR_JRN_CONSUMER_HI, ADDR_JRN_STATUS, ADDR_JRN_RETRY, ADDR_KILL_SESSION, ADDR_SESS_INDEX,
       ADDR_SESS_DATA0, ADDR_SESS_DATA1, ADDR_SESS_DATA2, ADDR_SESS_DATA3, ADDR_SESS_FLAGS,
       ADDR_SESS_CMD, ADDR_INSTR_INDEX, ADDR_INSTR_BASE, ADDR_INSTR_REF, ADDR_INSTR_INFO,
-      ADDR_INSTR_CMD:
+      ADDR_INSTR_CMD, ADDR_INSTR_LEGS, ADDR_INSTR_STATUS:
       return 1'b1;
       default: return engine_pair(addr);
     endcase
@@ -294,7 +304,7 @@ module hsm_csr
   localparam int SOURCE_PORTS = NUM_PAIRS;
   localparam int SOURCE_LANES = SOURCE_PORTS + PORT_SOURCES;
   localparam int NUM_SOURCES = SOURCE_LANES + LANE_SOURCES;
-  localparam int NUM_READS = 27;
+  localparam int NUM_READS = 29;
 
   // Address of each 64-bit source
   function automatic logic [APB_ADDR_W-1:0] source_address(int source);
@@ -341,7 +351,9 @@ module hsm_csr
       ADDR_INSTR_INDEX,
       ADDR_INSTR_BASE,
       ADDR_INSTR_REF,
-      ADDR_INSTR_INFO
+      ADDR_INSTR_INFO,
+      ADDR_INSTR_LEGS,
+      ADDR_INSTR_STATUS
   };
 
   logic [           63:0] source_value      [NUM_SOURCES];
@@ -442,7 +454,9 @@ module hsm_csr
           APB_DATA_W'(instr_index_q),
           instr_base_q,
           instr_ref_q,
-          APB_DATA_W'(instr_info_q)
+          APB_DATA_W'({instr_links_q, instr_info_q}),
+          {6'd0, instr_leg1_q, 6'd0, instr_leg0_q},
+          APB_DATA_W'(instr_status_q)
       };
 
   // ==========================================================================
@@ -634,17 +648,25 @@ module hsm_csr
       .instr_base_write (do_write && (apb.paddr == ADDR_INSTR_BASE)),
       .instr_ref_write  (do_write && (apb.paddr == ADDR_INSTR_REF)),
       .instr_info_write (do_write && (apb.paddr == ADDR_INSTR_INFO)),
+      .instr_legs_write (do_write && (apb.paddr == ADDR_INSTR_LEGS)),
+      .instr_refused    (instr_refused),
+      .instr_outcome    (cfg.instr_status),
       .session_tables   (session_tables),
       .instr_table      (instr_table),
       .sess_ack_any     (sess_ack_any),
       .instr_ack        (instr_ack),
+      .instr_error      (instr_error),
       .sess_index_q     (sess_index_q),
       .sess_data_q      (sess_data_q),
       .sess_flags_q     (sess_flags_q),
       .instr_index_q    (instr_index_q),
       .instr_base_q     (instr_base_q),
       .instr_ref_q      (instr_ref_q),
-      .instr_info_q     (instr_info_q)
+      .instr_info_q     (instr_info_q),
+      .instr_links_q    (instr_links_q),
+      .instr_leg0_q     (instr_leg0_q),
+      .instr_leg1_q     (instr_leg1_q),
+      .instr_status_q   (instr_status_q)
   );
 
   // ==========================================================================

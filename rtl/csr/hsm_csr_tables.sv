@@ -6,7 +6,7 @@ module hsm_csr_tables
   import hsm_pkg::*;
 #(
     parameter int SESS_WORDS = SESSION_ENTRY_W / APB_DATA_W,
-    parameter int INFO_W     = 13
+    parameter int INFO_W     = 14
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -23,17 +23,25 @@ module hsm_csr_tables
     input  logic                             instr_base_write,
     input  logic                             instr_ref_write,
     input  logic                             instr_info_write,
+    input  logic                             instr_legs_write,
+    input  logic                             instr_refused,
+    input  logic            [           3:0] instr_outcome,
            hsm_table_if.csr                  session_tables   [ NUM_PORTS],
            hsm_table_if.csr                  instr_table,
     output logic                             sess_ack_any,
     output logic                             instr_ack,
+    output logic                             instr_error,
     output logic            [ SESSION_W-1:0] sess_index_q,
     output logic            [APB_DATA_W-1:0] sess_data_q      [SESS_WORDS],
     output logic            [           2:0] sess_flags_q,
     output logic            [   INSTR_W-1:0] instr_index_q,
     output logic            [   PRICE_W-1:0] instr_base_q,
     output logic            [   PRICE_W-1:0] instr_ref_q,
-    output logic            [    INFO_W-1:0] instr_info_q
+    output logic            [    INFO_W-1:0] instr_info_q,
+    output logic            [           1:0] instr_links_q,
+    output logic            [   INSTR_W-1:0] instr_leg0_q,
+    output logic            [   INSTR_W-1:0] instr_leg1_q,
+    output logic            [           3:0] instr_status_q
 );
 
   localparam int SESS_TABLE_W = SESSION_ENTRY_W + $bits(session_flags_t);
@@ -45,7 +53,7 @@ module hsm_csr_tables
   logic [   SESS_TABLE_W-1:0] sess_wdata_q;
   logic [      NUM_PORTS-1:0] sess_req_port;
   logic [      NUM_PORTS-1:0] sess_ack;
-  logic [   SESS_TABLE_W-1:0] sess_rdata    [NUM_PORTS];
+  logic [   SESS_TABLE_W-1:0] sess_rdata      [NUM_PORTS];
   logic [   SESS_TABLE_W-1:0] sess_wdata;
   logic                       instr_req_q;
   logic                       instr_write_q;
@@ -53,10 +61,22 @@ module hsm_csr_tables
   logic [  INSTR_TABLE_W-1:0] instr_wdata;
   logic [  INSTR_TABLE_W-1:0] instr_wdata_q;
   logic [  INSTR_TABLE_W-1:0] instr_rdata;
+  logic                       instr_read_ack;
+  logic                       instr_write_ack;
 
   // Byte strobes merged over the current contents
   function automatic logic [APB_DATA_W-1:0] merged(logic [APB_DATA_W-1:0] current);
     return (current & ~write_mask) | (wdata & write_mask);
+  endfunction
+
+  // Legs at [9:0] and [25:16] of INSTR_LEGS
+  function automatic logic [2*INSTR_W-1:0] legs_merged(logic [2*INSTR_W-1:0] current);
+    logic [APB_DATA_W-1:0] image;
+    logic [APB_DATA_W-1:0] mask;
+    image = {6'd0, current[2*INSTR_W-1:INSTR_W], 6'd0, current[INSTR_W-1:0]};
+    mask  = {6'd0, {INSTR_W{1'b1}}, 6'd0, {INSTR_W{1'b1}}} & write_mask;
+    image = (image & ~mask) | (wdata & mask);
+    return {image[16+:INSTR_W], image[INSTR_W-1:0]};
   endfunction
 
   // ==========================================================================
@@ -155,14 +175,22 @@ module hsm_csr_tables
   // Instrument table window
   // ==========================================================================
 
+  assign instr_read_ack = busy && instr_table.ack && !instr_write_q;
+  assign instr_write_ack = busy && instr_table.ack && instr_write_q;
+
+  // A read loads every window register from the entry
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       instr_index_q <= '0;
       instr_base_q  <= '0;
       instr_ref_q   <= '0;
       instr_info_q  <= '0;
-    end else if (busy && instr_table.ack && !instr_write_q) begin
-      {instr_info_q[12], instr_info_q[11:10], instr_ref_q, instr_base_q, instr_info_q[9:2],
+      instr_links_q <= '0;
+      instr_leg0_q  <= '0;
+      instr_leg1_q  <= '0;
+    end else if (instr_read_ack) begin
+      {instr_info_q[12], instr_links_q, instr_leg1_q, instr_leg0_q, instr_info_q[13],
+       instr_info_q[11:10], instr_ref_q, instr_base_q, instr_info_q[9:2],
        instr_info_q[1:0]} <= instr_rdata;
     end else begin
       if (instr_index_write) begin
@@ -177,6 +205,20 @@ module hsm_csr_tables
       if (instr_info_write) begin
         instr_info_q <= INFO_W'(merged(APB_DATA_W'(instr_info_q)));
       end
+      if (instr_legs_write) begin
+        {instr_leg1_q, instr_leg0_q} <= legs_merged({instr_leg1_q, instr_leg0_q});
+      end
+    end
+  end
+
+  // Outcome of the last write command
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      instr_status_q <= TBL_OK;
+    end else if (instr_refused) begin
+      instr_status_q <= TBL_RUNNING;
+    end else if (instr_write_ack) begin
+      instr_status_q <= instr_outcome;
     end
   end
 
@@ -192,6 +234,10 @@ module hsm_csr_tables
 
   assign instr_wdata = {
     instr_info_q[12],
+    2'b00,
+    instr_leg1_q,
+    instr_leg0_q,
+    instr_info_q[13],
     instr_info_q[11:10],
     instr_ref_q,
     instr_base_q,
@@ -217,6 +263,7 @@ module hsm_csr_tables
   end
 
   assign instr_ack = instr_table.ack;
+  assign instr_error = instr_table.ack && instr_write_q && (instr_outcome != TBL_OK);
   assign instr_rdata = instr_table.rdata;
   assign instr_table.req = instr_req_q;
   assign instr_table.write = instr_write_q;

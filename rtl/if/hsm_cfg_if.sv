@@ -38,6 +38,10 @@ interface hsm_cfg_if;
   logic                        router_idle;
   logic                        merger_idle;
 
+  // Outcome of an instrument table write (table_status_e), valid with the
+  // acknowledge of the write
+  logic [                 3:0] instr_status;
+
   modport csr(
       output run,
       output port_enable,
@@ -66,7 +70,8 @@ interface hsm_cfg_if;
       input jrn_failed,
       input jrn_idle,
       input router_idle,
-      input merger_idle
+      input merger_idle,
+      input instr_status
   );
 
   // Ingress units drive their bits of kill_ack and port_idle through the
@@ -104,7 +109,7 @@ interface hsm_cfg_if;
       output jrn_idle
   );
 
-  modport router(input run, input lane_enable, output router_idle);
+  modport router(input run, input lane_enable, output router_idle, output instr_status);
 
   modport merger(input run, input seq_base_load, output merger_idle);
 

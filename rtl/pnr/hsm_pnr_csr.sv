@@ -57,6 +57,7 @@ module hsm_pnr_csr
     input logic                 cfg_jrn_idle,
     input logic                 cfg_router_idle,
     input logic                 cfg_merger_idle,
+    input logic [          3:0] cfg_instr_status,
 
     // Session table windows, one per port
     output logic [NUM_PORTS-1:0]                      session_req,
@@ -150,6 +151,7 @@ module hsm_pnr_csr
   assign cfg.jrn_idle          = cfg_jrn_idle;
   assign cfg.router_idle       = cfg_router_idle;
   assign cfg.merger_idle       = cfg_merger_idle;
+  assign cfg.instr_status      = cfg_instr_status;
 
   // Session table windows
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_session

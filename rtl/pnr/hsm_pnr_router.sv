@@ -19,13 +19,15 @@ module hsm_pnr_router
     output logic     in_router_ready,
 
     // Lane commands
-    output logic      [NUM_LANES-1:0]                    lane_valid,
-    input  logic      [NUM_LANES-1:0]                    lane_ready,
-    output lane_cmd_t [NUM_LANES-1:0]                    lane_cmd,
-    output logic      [NUM_LANES-1:0]                    lane_cfg_write,
-    output logic      [NUM_LANES-1:0][LOCAL_INSTR_W-1:0] lane_cfg_local,
-    output logic      [NUM_LANES-1:0][      INSTR_W-1:0] lane_cfg_instrument,
-    output logic      [NUM_LANES-1:0][      PRICE_W-1:0] lane_cfg_base,
+    output logic          [NUM_LANES-1:0]                    lane_valid,
+    input  logic          [NUM_LANES-1:0]                    lane_ready,
+    output lane_cmd_t     [NUM_LANES-1:0]                    lane_cmd,
+    output logic          [NUM_LANES-1:0]                    lane_cfg_write,
+    output logic          [NUM_LANES-1:0][LOCAL_INSTR_W-1:0] lane_cfg_local,
+    output logic          [NUM_LANES-1:0][      INSTR_W-1:0] lane_cfg_instrument,
+    output logic          [NUM_LANES-1:0][      PRICE_W-1:0] lane_cfg_base,
+    output logic          [NUM_LANES-1:0]                    lane_cfg_relation,
+    output relation_cfg_t [NUM_LANES-1:0]                    lane_cfg_rel,
 
     // Merger order FIFO
     output logic         order_valid,
@@ -48,7 +50,8 @@ module hsm_pnr_router
     // Settings and status
     input  logic                 cfg_run,
     input  logic [MAX_LANES-1:0] cfg_lane_enable,
-    output logic                 cfg_router_idle
+    output logic                 cfg_router_idle,
+    output logic [          3:0] cfg_instr_status
 );
 
   hsm_seq_if in ();
@@ -76,6 +79,8 @@ module hsm_pnr_router
     assign lane_cfg_local[l]      = lanes[l].cfg_local;
     assign lane_cfg_instrument[l] = lanes[l].cfg_instrument;
     assign lane_cfg_base[l]       = lanes[l].cfg_base;
+    assign lane_cfg_relation[l]   = lanes[l].cfg_relation;
+    assign lane_cfg_rel[l]        = lanes[l].cfg_rel;
   end
 
   // Merger order FIFO and direct results
@@ -98,6 +103,7 @@ module hsm_pnr_router
   assign cfg.run           = cfg_run;
   assign cfg.lane_enable   = cfg_lane_enable;
   assign cfg_router_idle   = cfg.router_idle;
+  assign cfg_instr_status  = cfg.instr_status;
 
   hsm_router #(
       .NUM_LANES       (NUM_LANES),

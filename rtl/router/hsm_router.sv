@@ -36,6 +36,10 @@ module hsm_router
 
   // The phase lives in flops, so the RAM word holds the rest of the entry
   typedef struct packed {
+    logic [1:0]               link_valid;
+    logic [INSTR_W-1:0]       link1;
+    logic [INSTR_W-1:0]       link0;
+    logic                     kind;
     logic [PRICE_W-1:0]       ref_price;
     logic [PRICE_W-1:0]       base;
     logic [LOCAL_INSTR_W-1:0] local_index;
@@ -52,139 +56,161 @@ module hsm_router
   // ==========================================================================
 
   // Input FIFO
-  seq_msg_t                                head;
-  logic                                    head_valid;
-  logic                                    head_pop;
-  logic                                    head_read;
-  logic                                    head_serial;
-  logic         [  INPUT_COUNT_W-1:0]      input_count;
+  seq_msg_t                                 head;
+  logic                                     head_valid;
+  logic                                     head_pop;
+  logic                                     head_read;
+  logic                                     head_serial;
+  logic          [  INPUT_COUNT_W-1:0]      input_count;
 
   // Table storage
-  logic         [NUM_INSTRUMENTS-1:0]      configured;
-  logic         [NUM_INSTRUMENTS-1:0][1:0] phase;
-  lane_index_t  [NUM_INSTRUMENTS-1:0]      lane_of;
-  logic         [NUM_INSTRUMENTS-1:0]      usable;
-  logic                                    ram_ce;
-  logic                                    ram_we;
-  logic         [        INSTR_W-1:0]      ram_addr;
-  table_word_t                             ram_wdata;
-  table_word_t                             ram_rdata;
-  table_word_t                             ram_word;
-  table_word_t                             word_q;
-  logic                                    word_wait;
-  logic                                    word_held;
+  logic          [NUM_INSTRUMENTS-1:0]      configured;
+  logic          [NUM_INSTRUMENTS-1:0][1:0] phase;
+  lane_index_t   [NUM_INSTRUMENTS-1:0]      lane_of;
+  logic          [NUM_INSTRUMENTS-1:0]      usable;
+  logic          [NUM_INSTRUMENTS-1:0]      related;
+  logic                                     ram_ce;
+  logic                                     ram_we;
+  logic          [        INSTR_W-1:0]      ram_addr;
+  table_word_t                              ram_wdata;
+  table_word_t                              ram_rdata;
+  instr_entry_t                             ram_entry;
+  table_word_t                              ram_word;
+  table_word_t                              word_q;
+  logic                                     word_wait;
+  logic                                     word_held;
 
   // Register window
-  logic         [        INSTR_W-1:0]      table_addr;
-  logic                                    table_grant;
-  logic                                    table_write;
-  logic                                    table_ack_q;
-  logic                                    table_configured_q;
-  logic         [                1:0]      table_phase_q;
-  logic                                    wdata_configured;
-  instr_entry_t                            wdata_entry;
+  logic          [        INSTR_W-1:0]      table_addr;
+  logic                                     table_grant;
+  logic                                     table_ack;
+  logic                                     table_read_ack;
+  logic                                     table_configured;
+  logic          [                1:0]      table_phase;
+  logic                                     wdata_configured;
+  instr_entry_t                             wdata_entry;
+  logic                                     table_ram_access;
+  logic                                     table_ram_write;
+  logic          [        INSTR_W-1:0]      table_ram_addr;
+  instr_entry_t                             table_ram_wdata;
+  logic                                     flag_write;
+  logic          [        INSTR_W-1:0]      flag_addr;
+  logic                                     flag_configured;
+  logic          [                1:0]      flag_phase;
+  logic          [         LANE_W-1:0]      flag_lane;
+  logic                                     flag_related;
+  logic                                     copy_write;
+  logic          [         LANE_W-1:0]      copy_lane;
+  logic          [  LOCAL_INSTR_W-1:0]      copy_local;
+  logic          [        PRICE_W-1:0]      copy_base;
+  logic                                     relation_write;
+  logic          [         LANE_W-1:0]      relation_lane;
+  relation_cfg_t                            relation;
 
   // Read stage
-  logic                                    read_valid;
-  logic                                    read_advance;
-  logic                                    read_used_ram;
-  logic                                    read_serial;
-  seq_msg_t                                read_msg;
+  logic                                     read_valid;
+  logic                                     read_advance;
+  logic                                     read_used_ram;
+  logic                                     read_serial;
+  seq_msg_t                                 read_msg;
 
   // Band stage
-  logic                                    band_valid;
-  logic                                    band_advance;
-  logic                                    band_free;
-  logic                                    band_serial;
-  seq_msg_t                                band_msg;
-  logic                                    band_configured;
-  logic         [                1:0]      band_phase;
-  table_word_t                             band_word;
-  logic         [        LEVEL_W-1:0]      band_level;
-  logic                                    band_in;
-  logic         [         LANE_W-1:0]      band_order_lane;
+  logic                                     band_valid;
+  logic                                     band_advance;
+  logic                                     band_free;
+  logic                                     band_serial;
+  seq_msg_t                                 band_msg;
+  logic                                     band_configured;
+  logic          [                1:0]      band_phase;
+  table_word_t                              band_word;
+  logic          [        LEVEL_W-1:0]      band_level;
+  logic                                     band_in;
+  logic          [         LANE_W-1:0]      band_order_lane;
 
   // Issue stage
-  logic                                    issue_valid;
-  logic                                    issue_serial;
-  seq_msg_t                                issue_msg;
-  logic                                    issue_configured;
-  logic         [                1:0]      issue_phase;
-  table_word_t                             issue_word;
-  logic         [        LEVEL_W-1:0]      issue_level;
-  logic                                    issue_in_band;
-  logic                                    issue_done;
-  logic         [                1:0]      sent_direct;
-  logic         [      MAX_LANES-1:0]      sent_lanes;
-  logic                                    sent_order;
-  logic                                    update_done;
+  logic                                     issue_valid;
+  logic                                     issue_serial;
+  seq_msg_t                                 issue_msg;
+  logic                                     issue_configured;
+  logic          [                1:0]      issue_phase;
+  table_word_t                              issue_word;
+  logic          [        LEVEL_W-1:0]      issue_level;
+  logic                                     issue_in_band;
+  logic                                     issue_done;
+  logic          [                1:0]      sent_direct;
+  logic          [      MAX_LANES-1:0]      sent_lanes;
+  logic                                     sent_order;
+  logic                                     update_done;
 
   // Plan of the message in the issue stage
-  msg_t                                    msg;
-  logic         [      MAX_LANES-1:0]      lanes_on;
-  logic                                    table_lane_on;
-  logic                                    order_lane_on;
-  logic         [                1:0]      plan_direct_count;
-  event_t                                  plan_event         [        2];
-  logic         [      MAX_LANES-1:0]      plan_lanes;
-  lane_cmd_t                               plan_cmd;
-  logic                                    plan_special;
-  logic         [         LANE_W-1:0]      plan_special_lane;
-  lane_cmd_t                               plan_special_cmd;
-  logic                                    plan_walk;
-  logic                                    plan_phase_update;
-  logic                                    plan_ref_update;
+  msg_t                                     msg;
+  logic          [      MAX_LANES-1:0]      lanes_on;
+  logic                                     table_lane_on;
+  logic                                     order_lane_on;
+  logic          [                1:0]      plan_direct_count;
+  event_t                                   plan_event        [        2];
+  logic          [      MAX_LANES-1:0]      plan_lanes;
+  lane_cmd_t                                plan_cmd;
+  logic                                     plan_special;
+  logic          [         LANE_W-1:0]      plan_special_lane;
+  lane_cmd_t                                plan_special_cmd;
+  logic                                     plan_walk;
+  logic                                     plan_phase_update;
+  logic                                     plan_ref_update;
 
   // Issue sequencing
-  logic                                    direct_left;
-  logic         [      MAX_LANES-1:0]      lanes_left;
-  logic         [         LANE_W-1:0]      next_lane;
-  logic                                    all_free;
-  logic                                    direct_free;
-  logic         [      MAX_LANES-1:0]      lane_free;
-  logic                                    order_free;
-  logic                                    load_order;
-  logic                                    load_direct;
-  logic                                    load_lane;
-  logic         [         LANE_W-1:0]      load_lane_index;
-  event_t                                  next_event;
-  lane_cmd_t                               next_cmd;
-  logic                                    update_now;
-  logic                                    phase_update;
-  logic                                    ref_write;
-  order_entry_t                            order_next;
+  logic                                     direct_left;
+  logic          [      MAX_LANES-1:0]      lanes_left;
+  logic          [         LANE_W-1:0]      next_lane;
+  logic                                     all_free;
+  logic                                     direct_free;
+  logic          [      MAX_LANES-1:0]      lane_free;
+  logic                                     order_free;
+  logic                                     load_order;
+  logic                                     load_direct;
+  logic                                     load_lane;
+  logic          [         LANE_W-1:0]      load_lane_index;
+  event_t                                   next_event;
+  lane_cmd_t                                next_cmd;
+  logic                                     update_now;
+  logic                                     phase_update;
+  logic                                     ref_write;
+  order_entry_t                             order_next;
 
   // Walk
-  logic         [        INSTR_W-1:0]      walk_index;
-  logic         [         LANE_W-1:0]      walk_lane;
-  logic                                    walk_active;
-  logic                                    walk_read;
-  logic                                    walk_wait;
-  logic                                    walk_advance;
-  logic                                    walk_restart;
-  logic         [        INSTR_W-1:0]      walk_ahead;
-  logic                                    look_usable;
-  logic         [                1:0]      look_phase;
-  logic                                    look_valid;
-  logic                                    walk_commit;
-  event_t                                  walk_event;
-  lane_cmd_t                               walk_cmd;
-  logic                                    walk_load_direct;
-  logic                                    walk_load_lane;
+  logic          [        INSTR_W-1:0]      walk_index;
+  logic          [         LANE_W-1:0]      walk_lane;
+  logic                                     walk_active;
+  logic                                     walk_read;
+  logic                                     walk_wait;
+  logic                                     walk_advance;
+  logic                                     walk_restart;
+  logic          [        INSTR_W-1:0]      walk_ahead;
+  logic                                     look_usable;
+  logic          [                1:0]      look_phase;
+  logic                                     look_related;
+  logic                                     look_valid;
+  logic                                     walk_commit;
+  event_t                                   walk_event;
+  lane_cmd_t                                walk_cmd;
+  logic                                     walk_load_direct;
+  logic                                     walk_load_lane;
 
   // Outputs
-  logic                                    order_valid_q;
-  order_entry_t                            order_entry_q;
-  logic                                    direct_valid_q;
-  event_t                                  direct_event_q;
-  logic         [      NUM_LANES-1:0]      lane_valid_q;
-  lane_cmd_t    [      NUM_LANES-1:0]      lane_cmd_q;
-  logic         [      NUM_LANES-1:0]      lane_ready;
-  logic         [      NUM_LANES-1:0]      lane_room;
-  logic         [      NUM_LANES-1:0]      cfg_write_q;
-  logic         [  LOCAL_INSTR_W-1:0]      cfg_local_q        [NUM_LANES];
-  logic         [        INSTR_W-1:0]      cfg_instrument_q   [NUM_LANES];
-  logic         [        PRICE_W-1:0]      cfg_base_q         [NUM_LANES];
+  logic                                     order_valid_q;
+  order_entry_t                             order_entry_q;
+  logic                                     direct_valid_q;
+  event_t                                   direct_event_q;
+  logic          [      NUM_LANES-1:0]      lane_valid_q;
+  lane_cmd_t     [      NUM_LANES-1:0]      lane_cmd_q;
+  logic          [      NUM_LANES-1:0]      lane_ready;
+  logic          [      NUM_LANES-1:0]      lane_room;
+  logic          [      NUM_LANES-1:0]      cfg_write_q;
+  logic          [  LOCAL_INSTR_W-1:0]      cfg_local_q       [NUM_LANES];
+  logic          [        INSTR_W-1:0]      cfg_instrument_q  [NUM_LANES];
+  logic          [        PRICE_W-1:0]      cfg_base_q        [NUM_LANES];
+  logic          [      NUM_LANES-1:0]      cfg_relation_q;
+  relation_cfg_t                            cfg_rel_q         [NUM_LANES];
 
   // ==========================================================================
   // Input FIFO
@@ -236,22 +262,66 @@ module hsm_router
   assign wdata_configured = instr_table.wdata[INSTR_ENTRY_W];
   assign wdata_entry = instr_table.wdata[INSTR_ENTRY_W-1:0];
 
-  // The window always takes the RAM at once and a stalled user keeps a copy
-  // of its word, so a window read never waits on output backpressure.
-  assign table_grant = instr_table.req && !table_ack_q;
-  assign table_write = table_grant && instr_table.write;
+  // Window writes and the relation rules. The window takes the RAM at once
+  // and a stalled user keeps a copy of its word, so a window read never
+  // waits on output backpressure. The other accesses of a write sequence
+  // come only while the engine is stopped, so messages and the walk give
+  // way to the grant alone.
+  hsm_router_table u_table_write (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .req             (instr_table.req),
+      .write           (instr_table.write),
+      .addr            (table_addr),
+      .wdata_configured(wdata_configured),
+      .wdata_entry     (wdata_entry),
+      .grant           (table_grant),
+      .ack             (table_ack),
+      .read_ack        (table_read_ack),
+      .status          (cfg.instr_status),
+      .shown_configured(table_configured),
+      .shown_phase     (table_phase),
+      .configured      (configured),
+      .phase           (phase),
+      .related         (related),
+      .ram_access      (table_ram_access),
+      .ram_write       (table_ram_write),
+      .ram_addr        (table_ram_addr),
+      .ram_wdata       (table_ram_wdata),
+      .ram_rdata       (ram_entry),
+      .flag_write      (flag_write),
+      .flag_addr       (flag_addr),
+      .flag_configured (flag_configured),
+      .flag_phase      (flag_phase),
+      .flag_lane       (flag_lane),
+      .flag_related    (flag_related),
+      .copy_write      (copy_write),
+      .copy_lane       (copy_lane),
+      .copy_local      (copy_local),
+      .copy_base       (copy_base),
+      .relation_write  (relation_write),
+      .relation_lane   (relation_lane),
+      .relation        (relation)
+  );
 
-  assign ram_ce = table_grant || (head_pop && head_read) || walk_read || ref_write;
-  assign ram_we = table_write || ref_write;
+  assign ram_ce = table_ram_access || (head_pop && head_read) || walk_read || ref_write;
+  assign ram_we = table_ram_write || ref_write;
 
   always_comb begin
     ram_addr  = head.msg.instrument;
     ram_wdata = issue_word;
-    if (table_grant) begin
-      ram_addr = table_addr;
-      ram_wdata = table_word_t'({
-        wdata_entry.ref_price, wdata_entry.base, wdata_entry.local_index, wdata_entry.lane
-      });
+    if (table_ram_access) begin
+      ram_addr = table_ram_addr;
+      ram_wdata = '{
+          link_valid: table_ram_wdata.link_valid,
+          link1: table_ram_wdata.link1,
+          link0: table_ram_wdata.link0,
+          kind: table_ram_wdata.kind,
+          ref_price: table_ram_wdata.ref_price,
+          base: table_ram_wdata.base,
+          local_index: table_ram_wdata.local_index,
+          lane: table_ram_wdata.lane
+      };
     end else if (walk_read) begin
       ram_addr = walk_index;
     end else if (ref_write) begin
@@ -273,7 +343,19 @@ module hsm_router
       .rdata(ram_rdata)
   );
 
-  // Configured flags, lanes and phases
+  assign ram_entry = '{
+          link_valid: ram_rdata.link_valid,
+          link1: ram_rdata.link1,
+          link0: ram_rdata.link0,
+          kind: ram_rdata.kind,
+          phase: PHASE_CLOSED,
+          ref_price: ram_rdata.ref_price,
+          base: ram_rdata.base,
+          local_index: ram_rdata.local_index,
+          lane: ram_rdata.lane
+      };
+
+  // Configured flags, lanes, relation flags and phases
   // They load by rows of TABLE_ROW entries, one enable a row, so that a row
   // shares one clock gate. An entry of a loading row that is not written
   // takes its own value. The lane is kept here as well as in the RAM because
@@ -286,7 +368,7 @@ module hsm_router
     logic row_write;
     logic row_phase;
 
-    assign row_write = table_write && (table_addr[INSTR_W-1:ROW_W] == (INSTR_W - ROW_W)'(r));
+    assign row_write = flag_write && (flag_addr[INSTR_W-1:ROW_W] == (INSTR_W - ROW_W)'(r));
     assign row_phase = row_write || walk_commit ||
         (phase_update && (msg.instrument[INSTR_W-1:ROW_W] == (INSTR_W - ROW_W)'(r)));
 
@@ -297,7 +379,7 @@ module hsm_router
       logic write_here;
       logic phase_here;
 
-      assign write_here = table_write && (table_addr == INSTR_W'(I));
+      assign write_here = flag_write && (flag_addr == INSTR_W'(I));
       assign usable[I] = configured[I] && lanes_on[lane_of[I]];
       assign phase_here = write_here || (phase_update && (msg.instrument == INSTR_W'(I))) ||
           (walk_commit && usable[I]);
@@ -306,9 +388,11 @@ module hsm_router
         if (!rst_n) begin
           configured[I] <= 1'b0;
           lane_of[I]    <= '0;
+          related[I]    <= 1'b0;
         end else if (row_write) begin
-          configured[I] <= write_here ? wdata_configured : configured[I];
-          lane_of[I]    <= write_here ? wdata_entry.lane : lane_of[I];
+          configured[I] <= write_here ? flag_configured : configured[I];
+          lane_of[I]    <= write_here ? flag_lane : lane_of[I];
+          related[I]    <= write_here ? flag_related : related[I];
         end
       end
 
@@ -316,51 +400,26 @@ module hsm_router
         if (!rst_n) begin
           phase[I] <= PHASE_CLOSED;
         end else if (row_phase) begin
-          phase[I] <= !phase_here ? phase[I] : write_here ? wdata_entry.phase : msg.phase;
+          phase[I] <= !phase_here ? phase[I] : write_here ? flag_phase : msg.phase;
         end
       end
 
     end
   end
 
-  // Window acknowledge, one cycle after the RAM access
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      table_ack_q <= 1'b0;
-    end else if (table_grant || table_ack_q) begin
-      table_ack_q <= table_grant;
-    end
-  end
-
-  // The flag and phase of the window address are followed every cycle, not
-  // taken on the grant, so the grant stays out of the 1,024-way selection.
-  // The address holds while the request is up, so at the acknowledge they
-  // show the entry as it was in the grant cycle, as the RAM word does.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      table_configured_q <= 1'b0;
-      table_phase_q      <= PHASE_CLOSED;
-    end else begin
-      if (configured[table_addr] != table_configured_q) begin
-        table_configured_q <= configured[table_addr];
-      end
-      if (phase[table_addr] != table_phase_q) begin
-        table_phase_q <= phase[table_addr];
-      end
-    end
-  end
-
   // Read data of the window
   // The RAM output also serves message lookups, so the read data is shown
   // live in its acknowledge cycle and held from a copy after it.
-  logic                     table_read_ack;
-  logic [INSTR_ENTRY_W:0]   table_rdata_live;
-  logic [INSTR_ENTRY_W:0]   table_rdata_q;
+  logic [INSTR_ENTRY_W:0] table_rdata_live;
+  logic [INSTR_ENTRY_W:0] table_rdata_q;
 
-  assign table_read_ack   = table_ack_q && !instr_table.write;
   assign table_rdata_live = {
-    table_configured_q,
-    table_phase_q,
+    table_configured,
+    ram_rdata.link_valid,
+    ram_rdata.link1,
+    ram_rdata.link0,
+    ram_rdata.kind,
+    table_phase,
     ram_rdata.ref_price,
     ram_rdata.base,
     ram_rdata.local_index,
@@ -373,16 +432,19 @@ module hsm_router
     end
   end
 
-  assign instr_table.ack   = table_ack_q;
+  assign instr_table.ack   = table_ack;
   assign instr_table.rdata = table_read_ack ? table_rdata_live : table_rdata_q;
 
-  // Lane copy of the table
+  // Lane copies of the table and of the relations
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cfg_write_q <= '0;
-    end else if (table_write || (cfg_write_q != '0)) begin
+      cfg_write_q    <= '0;
+      cfg_relation_q <= '0;
+    end else if (copy_write || relation_write || (cfg_write_q != '0) ||
+                 (cfg_relation_q != '0)) begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        cfg_write_q[l] <= table_write && (wdata_entry.lane == LANE_W'(l));
+        cfg_write_q[l]    <= copy_write && (copy_lane == LANE_W'(l));
+        cfg_relation_q[l] <= relation_write && (relation_lane == LANE_W'(l));
       end
     end
   end
@@ -390,10 +452,16 @@ module hsm_router
   // A copy per lane, so the fields of a lane hold while others are written
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_cfg
     always_ff @(posedge clk) begin
-      if (table_write && (wdata_entry.lane == LANE_W'(l))) begin
-        cfg_local_q[l]      <= wdata_entry.local_index;
+      if (copy_write && (copy_lane == LANE_W'(l))) begin
+        cfg_local_q[l]      <= copy_local;
         cfg_instrument_q[l] <= table_addr;
-        cfg_base_q[l]       <= wdata_entry.base;
+        cfg_base_q[l]       <= copy_base;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (relation_write && (relation_lane == LANE_W'(l))) begin
+        cfg_rel_q[l] <= relation;
       end
     end
   end
@@ -551,6 +619,7 @@ module hsm_router
       .word_local       (issue_word.local_index),
       .word_base        (issue_word.base),
       .word_ref         (issue_word.ref_price),
+      .word_related     (issue_word.link_valid != '0),
       .issue_level      (issue_level),
       .issue_in_band    (issue_in_band),
       .table_lane_on    (table_lane_on),
@@ -677,18 +746,20 @@ module hsm_router
   // ==========================================================================
 
   hsm_router_look u_look (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .usable     (usable),
-      .phase      (phase),
-      .index      (walk_index),
-      .index_ahead(walk_ahead),
-      .advance    (walk_advance),
-      .restart    (walk_restart),
-      .table_write(table_write),
-      .look_usable(look_usable),
-      .look_phase (look_phase),
-      .look_valid (look_valid)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .usable      (usable),
+      .phase       (phase),
+      .index       (walk_index),
+      .index_ahead (walk_ahead),
+      .advance     (walk_advance),
+      .restart     (walk_restart),
+      .related     (related),
+      .flag_write  (flag_write),
+      .look_usable (look_usable),
+      .look_phase  (look_phase),
+      .look_related(look_related),
+      .look_valid  (look_valid)
   );
 
   assign walk_active = issue_valid && plan_walk && (sent_order || load_order) && look_valid;
@@ -713,6 +784,7 @@ module hsm_router
       .index_restart   (walk_restart),
       .index_configured(look_usable),
       .index_phase     (look_phase),
+      .index_related   (look_related),
       .read            (walk_read),
       .wait_word       (walk_wait),
       .rdata_lane      (ram_word.lane),
@@ -794,6 +866,8 @@ module hsm_router
     assign lanes[l].cfg_local      = cfg_local_q[l];
     assign lanes[l].cfg_instrument = cfg_instrument_q[l];
     assign lanes[l].cfg_base       = cfg_base_q[l];
+    assign lanes[l].cfg_relation   = cfg_relation_q[l];
+    assign lanes[l].cfg_rel        = cfg_rel_q[l];
 
   end
 
@@ -805,6 +879,6 @@ module hsm_router
       !order_valid_q && !direct_valid_q && (lane_valid_q == '0);
 
   logic unused_fields;
-  assign unused_fields = ^{cfg.run, issue_msg.port, issue_msg.injected};
+  assign unused_fields = ^{cfg.run, issue_msg.port, issue_msg.injected, table_ram_wdata.phase};
 
 endmodule

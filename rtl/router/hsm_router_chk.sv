@@ -30,10 +30,15 @@ module hsm_router_chk
     input logic         [  INSTR_W-1:0] walk_ahead,
     input logic                         table_req,
     input logic                         table_ack,
+    input logic                         table_command_write,
     input logic                         table_write,
+    input logic         [NUM_LANES-1:0] relation_write,
     input logic                         pipeline_busy,
     input logic                         router_idle
 );
+
+  localparam int WRITE_ACK_MAX = 9;
+  localparam int RELATION_SPACING = 8;
 
   // ==========================================================================
   // Handshakes
@@ -76,14 +81,30 @@ module hsm_router_chk
   assert property (@(posedge clk) disable iff (!rst_n) table_ack |-> table_req)
   else $error("table acknowledge without a request");
 
-  a_ack_next :
-  assert property (@(posedge clk) disable iff (!rst_n) table_req && !table_ack |=> table_ack)
-  else $error("table request not acknowledged in the next cycle");
+  a_read_ack_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_req && !table_ack && !table_command_write |=> table_ack)
+  else $error("table read not acknowledged in the next cycle");
 
-  // A stage that waits on the RAM word would take a write it never read
+  a_write_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_req && !table_ack && table_command_write |-> ##[1:WRITE_ACK_MAX] table_ack)
+  else $error("table write not acknowledged within %0d cycles", WRITE_ACK_MAX);
+
+  // A stage that waits on the RAM word would take a write it never read.
+  // Messages give way to the window grant alone, so every other window
+  // access must find the pipeline empty.
   a_write_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) table_write |-> !pipeline_busy)
-  else $error("table write while a message is in the pipeline");
+  else $error("table write or leg read while a message is in the pipeline");
+
+  // A lane takes a relation write at most every RELATION_SPACING cycles
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_relation
+    a_relation_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        relation_write[l] |=> !relation_write[l] [* RELATION_SPACING - 1])
+    else $error("lane %0d relation writes closer than %0d cycles", l, RELATION_SPACING);
+  end
 
   // ==========================================================================
   // Drain order of loaded items

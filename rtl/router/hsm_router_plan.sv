@@ -14,6 +14,7 @@ module hsm_router_plan
     input  logic      [LOCAL_INSTR_W-1:0] word_local,
     input  logic      [      PRICE_W-1:0] word_base,
     input  logic      [      PRICE_W-1:0] word_ref,
+    input  logic                          word_related,
     input  logic      [      LEVEL_W-1:0] issue_level,
     input  logic                          issue_in_band,
     input  logic                          table_lane_on,
@@ -189,14 +190,23 @@ module hsm_router_plan
                 plan_cmd.op = CMD_END;
                 plan_cmd.last = 1'b1;
                 plan_phase_update = 1'b1;
-                plan_special = (issue_phase != PHASE_OPEN) && (msg.phase == PHASE_OPEN);
-                plan_special_cmd.op = CMD_UNCROSS;
+
+                // The owning lane's end mark is an uncross on entry to OPEN,
+                // and a phase command when an instrument in a relation leaves it
                 plan_special_cmd.last = 1'b1;
-                plan_special_cmd.match = 1'b1;
                 plan_special_cmd.local_instr = word_local;
                 plan_special_cmd.instrument = msg.instrument;
                 plan_special_cmd.base = word_base;
-                plan_special_cmd.ref_price = word_ref;
+                if ((issue_phase != PHASE_OPEN) && (msg.phase == PHASE_OPEN)) begin
+                  plan_special = 1'b1;
+                  plan_special_cmd.op = CMD_UNCROSS;
+                  plan_special_cmd.match = 1'b1;
+                  plan_special_cmd.ref_price = word_ref;
+                end else if ((issue_phase == PHASE_OPEN) && (msg.phase != PHASE_OPEN) &&
+                             word_related) begin
+                  plan_special = 1'b1;
+                  plan_special_cmd.op = CMD_PHASE;
+                end
               end
             end
             CTL_SET_REFERENCE: begin

@@ -22,6 +22,7 @@ module hsm_router_walk
     output logic                          index_restart,
     input  logic                          index_configured,
     input  logic      [              1:0] index_phase,
+    input  logic                          index_related,
     output logic                          read,
     output logic                          wait_word,
     input  logic      [       LANE_W-1:0] rdata_lane,
@@ -48,6 +49,9 @@ module hsm_router_walk
   walk_state_e                 state;
   logic                        pending_phase;
   logic        [  INSTR_W-1:0] pending_instr;
+  logic                        leave_seen;
+  logic        [  INSTR_W-1:0] leave_instr;
+  logic                        entering;
   logic                        candidate;
   logic                        index_last;
   logic                        pass_last;
@@ -60,22 +64,24 @@ module hsm_router_walk
 
   // The direct pass holds back one event, because only the end of the pass
   // tells which event is last. Lane passes read the RAM only for instruments
-  // that enter OPEN.
+  // that enter OPEN, or that leave it and are in a relation.
   assign index_last = index == INSTR_W'(NUM_INSTRUMENTS - 1);
+  assign entering   = new_phase == PHASE_OPEN;
 
-  // A lane pass stops at the last instrument that changed phase in the
-  // direct pass and is skipped when none did. For OPEN these are the
-  // instruments the lane passes read, as the table is written only while the
-  // engine is stopped.
-  assign lane_scan  = (new_phase == PHASE_OPEN) && pending_phase;
-  assign pass_last  = index == pending_instr;
+  // A lane pass stops at the last instrument that the direct pass found it
+  // must read, and is skipped when there is none. These are the same
+  // instruments, as the table is written only while the engine is stopped.
+  assign lane_scan  = entering ? pending_phase : leave_seen;
+  assign pass_last  = index == (entering ? pending_instr : leave_instr);
 
   always_comb begin
     candidate = 1'b0;
     if (state == WALK_DIRECT) begin
       candidate = index_configured && (index_phase != new_phase);
-    end else begin
+    end else if (entering) begin
       candidate = index_configured && (index_phase != PHASE_OPEN);
+    end else begin
+      candidate = index_configured && (index_phase == PHASE_OPEN) && index_related;
     end
   end
 
@@ -121,13 +127,13 @@ module hsm_router_walk
     cmd.op = CMD_END;
     cmd.last = 1'b1;
     if (state == WALK_LANE_EVAL) begin
-      cmd.op          = CMD_UNCROSS;
+      cmd.op          = entering ? CMD_UNCROSS : CMD_PHASE;
       cmd.last        = 1'b0;
-      cmd.match       = 1'b1;
+      cmd.match       = entering;
       cmd.local_instr = rdata_local;
       cmd.instrument  = index;
       cmd.base        = rdata_base;
-      cmd.ref_price   = rdata_ref;
+      cmd.ref_price   = entering ? rdata_ref : '0;
     end
   end
 
@@ -219,10 +225,13 @@ module hsm_router_walk
       lane          <= '0;
       pending_phase <= 1'b0;
       pending_instr <= '0;
+      leave_seen    <= 1'b0;
+      leave_instr   <= '0;
     end else if (start) begin
       index         <= '0;
       index_ahead   <= INSTR_W'(1);
       pending_phase <= 1'b0;
+      leave_seen    <= 1'b0;
     end else if (active) begin
       if (step) begin
         index       <= index_ahead;
@@ -231,6 +240,10 @@ module hsm_router_walk
       if ((state == WALK_DIRECT) && load_direct) begin
         pending_phase <= 1'b1;
         pending_instr <= index;
+      end
+      if ((state == WALK_DIRECT) && load_direct && (index_phase == PHASE_OPEN) && index_related) begin
+        leave_seen  <= 1'b1;
+        leave_instr <= index;
       end
       if ((state == WALK_DIRECT_LAST) && load_direct) begin
         lane        <= first_lane;

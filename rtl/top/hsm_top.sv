@@ -202,6 +202,7 @@ module hsm_top
 
     logic                 lane_on;
     logic                 table_write_q;
+    logic [          3:0] relation_hold;
     logic                 clock_on;
     logic                 lane_clk;
     logic [RESTING_W-1:0] resting;
@@ -210,15 +211,27 @@ module hsm_top
 
     // A disabled lane sees no command and offers no event, and its clock
     // stops. The clock still runs for a table write and the cycle after it,
-    // because the ladder writes its table copy one cycle after the request.
+    // because the ladder writes its table copy one cycle after the request,
+    // and for the cycles that the implied unit takes to file a relation.
     assign lane_on  = cfg.lane_enable[l];
-    assign clock_on = lane_on || lane_cmds[l].cfg_write || table_write_q || !rst_n;
+    assign clock_on = lane_on || lane_cmds[l].cfg_write || table_write_q ||
+        lane_cmds[l].cfg_relation || (relation_hold != '0) || !rst_n;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         table_write_q <= 1'b0;
       end else if (table_write_q != lane_cmds[l].cfg_write) begin
         table_write_q <= lane_cmds[l].cfg_write;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        relation_hold <= '0;
+      end else if (lane_cmds[l].cfg_relation) begin
+        relation_hold <= '1;
+      end else if (relation_hold != '0) begin
+        relation_hold <= relation_hold - 1'b1;
       end
     end
 
@@ -235,6 +248,8 @@ module hsm_top
     assign lane_inputs[l].cfg_local      = lane_cmds[l].cfg_local;
     assign lane_inputs[l].cfg_instrument = lane_cmds[l].cfg_instrument;
     assign lane_inputs[l].cfg_base       = lane_cmds[l].cfg_base;
+    assign lane_inputs[l].cfg_relation   = lane_cmds[l].cfg_relation;
+    assign lane_inputs[l].cfg_rel        = lane_cmds[l].cfg_rel;
 
     hsm_lane #(
         .LANE            (l),

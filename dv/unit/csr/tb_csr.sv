@@ -120,8 +120,10 @@ module tb_csr
     add_reg("INSTR_INDEX", 'h0A0, RW, 32'h3FF, 0);
     add_reg("INSTR_BASE", 'h0A4, RW, 32'hFFFF_FFFF, 0);
     add_reg("INSTR_REF", 'h0A8, RW, 32'hFFFF_FFFF, 0);
-    add_reg("INSTR_INFO", 'h0AC, RW, 32'h1FFF, 0);
+    add_reg("INSTR_INFO", 'h0AC, RW, 32'h3FFF, 0);
     add_reg("INSTR_CMD", 'h0B0, WO, 32'h3, 0);
+    add_reg("INSTR_LEGS", 'h0B4, RW, 32'h03FF_03FF, 0);
+    add_reg("INSTR_STATUS", 'h0B8, RO, 32'hF, 0);
     for (int c = 0; c < NUM_COUNTERS; c++) begin
       add_reg($sformatf("COUNTER%0d_LO", c), 'h100 + 8 * c, RO, 32'hFFFF_FFFF, 0);
       add_reg($sformatf("COUNTER%0d_HI", c), 'h104 + 8 * c, RO, 32'hFFFF_FFFF, 0);
@@ -407,13 +409,15 @@ module tb_csr
 
   logic [ SESS_TABLE_W-1:0] session_memory [NUM_PORTS][int];
   logic [INSTR_TABLE_W-1:0] instr_memory   [int];
+  logic [              3:0] instr_outcome;
   int                       min_delay;
   int                       max_delay;
   int                       table_accesses;
 
   initial begin
-    min_delay = 0;
-    max_delay = 7;
+    min_delay     = 0;
+    max_delay     = 7;
+    instr_outcome = TBL_OK;
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_session
@@ -450,15 +454,20 @@ module tb_csr
     end
   end
 
+  // The outcome of a write is valid with its acknowledge only, so it is
+  // random in every other cycle. A write with an outcome other than OK
+  // leaves the table as it was.
   int instr_delay;
   initial begin
     instr_table.ack   = 1'b0;
     instr_table.rdata = '0;
+    cfg.instr_status  = '0;
     instr_delay       = -1;
   end
 
   always @(negedge clk) begin
-    instr_table.ack <= 1'b0;
+    instr_table.ack  <= 1'b0;
+    cfg.instr_status <= 4'($urandom);
     if (!rst_n) begin
       instr_delay = -1;
     end else if (instr_table.req && !instr_table.ack) begin
@@ -466,10 +475,11 @@ module tb_csr
       if (instr_delay == 0) begin
         instr_table.ack <= 1'b1;
         if (instr_table.write) begin
-          instr_memory[instr_table.addr] = instr_table.wdata;
+          cfg.instr_status <= instr_outcome;
+          if (instr_outcome == TBL_OK) instr_memory[instr_table.addr] = instr_table.wdata;
         end else begin
           if (!instr_memory.exists(instr_table.addr)) begin
-            instr_memory[instr_table.addr] = {$urandom, $urandom, $urandom};
+            instr_memory[instr_table.addr] = {$urandom, $urandom, $urandom, $urandom};
           end
           instr_table.rdata <= instr_memory[instr_table.addr];
         end
@@ -627,8 +637,8 @@ module tb_csr
     int n;
     n = find_reg(addr);
     if (regs[n].access == RW) begin
-      shadow[addr] = ((shadow[addr] & ~strobe_mask(strb)) | (data & strobe_mask(strb))) &
-          regs[n].mask;
+      shadow[addr] = (shadow[addr] & ~(strobe_mask(strb) & regs[n].mask)) |
+          (data & strobe_mask(strb) & regs[n].mask);
     end
     if (addr == 'h04C) model_consumer = {shadow['h04C], shadow['h048]};
   endtask
@@ -813,6 +823,7 @@ module tb_csr
 
   task automatic test_tables();
     logic [31:0] data;
+    logic [ 1:0] shown_links;
 
     model_reset();
     max_delay = 7;
@@ -849,33 +860,79 @@ module tb_csr
       end
     end
 
-    // Instrument table while stopped
-    for (int round = 0; round < 200; round++) begin
+    // Instrument table while stopped. The window holds an entry as
+    // {configured, link valid, link 1, link 0, kind, phase, reference, base,
+    // local index, lane}, and a write sends the link valid bits as zero.
+    // INSTR_INFO shows the link valid bits of the last read.
+    shown_links = 2'b00;
+    for (int round = 0; round < 300; round++) begin
       int index;
       logic [INSTR_TABLE_W-1:0] entry;
-      logic [12:0] info;
+      logic [INSTR_TABLE_W-1:0] earlier;
+      logic earlier_known;
+      logic [13:0] info;
+      logic [3:0] outcome;
       index = $urandom_range(0, NUM_INSTRUMENTS - 1);
       write_reg('h0A0, index);
       if ($urandom_range(0, 1) == 0) begin
-        entry = {$urandom, $urandom, $urandom};
-        info  = {entry[76], entry[75:74], entry[9:2], entry[1:0]};
+        entry = {$urandom, $urandom, $urandom, $urandom};
+        entry[98:97] = 2'b00;
+        info = {entry[76], entry[99], entry[75:74], entry[9:2], entry[1:0]};
+        outcome = ($urandom_range(0, 2) == 0) ? 4'($urandom_range(2, 7)) : TBL_OK;
+        earlier_known = instr_memory.exists(index);
+        earlier = earlier_known ? instr_memory[index] : '0;
         write_reg('h0A4, entry[41:10]);
         write_reg('h0A8, entry[73:42]);
-        write_reg('h0AC, {19'($urandom), info});
-        write_reg('h0B0, 32'd2);
-        if (!instr_memory.exists(index) || instr_memory[index] !== entry) begin
-          fail($sformatf("instrument %0d write lost", index));
+        write_reg('h0AC, {16'($urandom), 2'($urandom), info});
+        write_reg('h0B4, {6'($urandom), entry[96:87], 6'($urandom), entry[86:77]});
+        instr_outcome = outcome;
+        write_reg('h0B0, 32'd2, outcome != TBL_OK);
+        instr_outcome = TBL_OK;
+        if (outcome == TBL_OK) begin
+          if (!instr_memory.exists(index) || instr_memory[index] !== entry) begin
+            fail($sformatf("instrument %0d write lost", index));
+          end
+        end else if (instr_memory.exists(index) != earlier_known ||
+                     (earlier_known && instr_memory[index] !== earlier)) begin
+          fail($sformatf("refused instrument %0d write changed the table", index));
         end
+        expect_reg('h0B8, 32'(outcome));
+        expect_reg('h0AC, {16'd0, shown_links, info});
+        expect_reg('h0B4, {6'd0, entry[96:87], 6'd0, entry[86:77]});
       end else begin
+        logic [31:0] status;
+        read_reg('h0B8, status);
         write_reg('h0B0, 32'd1);
         entry = instr_memory[index];
+        shown_links = entry[98:97];
         expect_reg('h0A4, entry[41:10]);
         expect_reg('h0A8, entry[73:42]);
-        expect_reg('h0AC, {19'd0, entry[76], entry[75:74], entry[9:2], entry[1:0]});
+        expect_reg('h0AC, {16'd0, entry[98:97], entry[76], entry[99], entry[75:74], entry[9:2],
+                           entry[1:0]});
+        expect_reg('h0B4, {6'd0, entry[96:87], 6'd0, entry[86:77]});
+        expect_reg('h0B8, status);
       end
     end
 
-    // A write while running is refused and never reaches the table
+    // A write of INSTR_INFO keeps the link valid bits of the last read
+    begin
+      logic [31:0] info;
+      int index;
+      index = $urandom_range(0, NUM_INSTRUMENTS - 1);
+      instr_memory[index] = {$urandom, $urandom, $urandom, $urandom};
+      instr_memory[index][98:97] = 2'b11;
+      write_reg('h0A0, index);
+      write_reg('h0B0, 32'd1);
+      read_reg('h0AC, info);
+      if (info[15:14] !== 2'b11) fail("INSTR_INFO link valid bits not loaded by a read");
+      write_reg('h0AC, 32'h0000_0000);
+      expect_reg('h0AC, 32'h0000_C000);
+      write_reg('h0AC, 32'hFFFF_FFFF, 1'b0, 4'b0011);
+      expect_reg('h0AC, 32'h0000_FFFF);
+    end
+
+    // A write while running is refused with RUNNING and never reaches the
+    // table. A read leaves INSTR_STATUS as it was.
     write_reg('h004, 32'd1);
     for (int round = 0; round < 20; round++) begin
       int accesses_then;
@@ -884,9 +941,11 @@ module tb_csr
       write_reg('h0B0, 32'd2, 1'b1);
       if (last_wait != 0) fail("refused instrument write waited");
       if (table_accesses != accesses_then) fail("refused instrument write reached the table");
+      expect_reg('h0B8, 32'(TBL_RUNNING));
       write_reg('h0B0, 32'd1);
       if (table_accesses != accesses_then + 1)
         fail("instrument read while running did not complete");
+      expect_reg('h0B8, 32'(TBL_RUNNING));
     end
 
     // Stopped also needs every unit idle
@@ -1157,6 +1216,11 @@ module tb_csr
       timed_access(1'b1, 'h0A0, $urandom_range(0, NUM_INSTRUMENTS - 1), 0);
       timed_access(1'b1, 'h0B0, 32'd2, delay + 1);
       timed_access(1'b1, 'h0B0, 32'd1, delay + 1);
+
+      // A write that the router refuses takes as long and gives PSLVERR
+      instr_outcome = 4'($urandom_range(2, 7));
+      timed_access(1'b1, 'h0B0, 32'd2, delay + 1, 1'b1);
+      instr_outcome = TBL_OK;
     end
 
     // An instrument write while running is refused at once. A read while

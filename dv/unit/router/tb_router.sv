@@ -53,6 +53,8 @@ module tb_router
   logic      [LOCAL_INSTR_W-1:0] lane_cfg_local     [NUM_LANES];
   logic      [      INSTR_W-1:0] lane_cfg_instrument[NUM_LANES];
   logic      [      PRICE_W-1:0] lane_cfg_base      [NUM_LANES];
+  logic      [    NUM_LANES-1:0] lane_cfg_relation;
+  relation_cfg_t                 lane_cfg_rel       [NUM_LANES];
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     assign lane_valid[l]          = lanes[l].valid;
@@ -62,6 +64,8 @@ module tb_router
     assign lane_cfg_local[l]      = lanes[l].cfg_local;
     assign lane_cfg_instrument[l] = lanes[l].cfg_instrument;
     assign lane_cfg_base[l]       = lanes[l].cfg_base;
+    assign lane_cfg_relation[l]   = lanes[l].cfg_relation;
+    assign lane_cfg_rel[l]        = lanes[l].cfg_rel;
   end
 
   // ==========================================================================
@@ -114,6 +118,12 @@ module tb_router
 
   // Cfg forwarding expectations: lane, local, instrument, base
   logic         [               63:0] expect_cfg       [              $];
+
+  // Relation writes expected on each lane, and counts of the rule outcomes
+  // and phase commands seen
+  relation_cfg_t                      expect_relation  [      NUM_LANES] [$];
+  int                                 outcome_count    [               8];
+  int                                 phase_commands;
 
   function automatic logic [MAX_LANES-1:0] enabled_lanes();
     logic [MAX_LANES-1:0] mask;
@@ -196,6 +206,21 @@ module tb_router
     cmd.base        = model_entry[instrument].base;
     cmd.ref_price   = model_entry[instrument].ref_price;
     return cmd;
+  endfunction
+
+  function automatic lane_cmd_t phase_cmd(int instrument, logic last);
+    lane_cmd_t cmd;
+    cmd             = '0;
+    cmd.op          = CMD_PHASE;
+    cmd.last        = last;
+    cmd.local_instr = model_entry[instrument].local_index;
+    cmd.instrument  = INSTR_W'(instrument);
+    cmd.base        = model_entry[instrument].base;
+    return cmd;
+  endfunction
+
+  function automatic logic in_relation(int instrument);
+    return model_entry[instrument].link_valid != 2'b00;
   endfunction
 
   // Signed distance of the price from the band base
@@ -351,6 +376,10 @@ module tb_router
             owned = usable(i) && int'(model_entry[i].lane) == l;
             if (owned && model_entry[i].phase != PHASE_OPEN && m.phase == PHASE_OPEN) begin
               push_cmd(l, uncross_cmd(i, 1'b0));
+            end else if (owned && model_entry[i].phase == PHASE_OPEN && m.phase != PHASE_OPEN &&
+                         in_relation(i)) begin
+              phase_commands++;
+              push_cmd(l, phase_cmd(i, 1'b0));
             end
           end
           push_cmd(l, end_cmd());
@@ -386,6 +415,10 @@ module tb_router
             if (l == table_lane && old_phase != PHASE_OPEN && m.phase == PHASE_OPEN) begin
               uncross_count++;
               push_cmd(l, uncross_cmd(instrument, 1'b1));
+            end else if (l == table_lane && old_phase == PHASE_OPEN && m.phase != PHASE_OPEN &&
+                         in_relation(instrument)) begin
+              phase_commands++;
+              push_cmd(l, phase_cmd(instrument, 1'b1));
             end else begin
               push_cmd(l, end_cmd());
             end
@@ -455,6 +488,7 @@ module tb_router
   function automatic instr_entry_t random_entry();
     instr_entry_t entry;
     int pick;
+    entry             = '0;
     entry.phase       = 2'($urandom_range(0, 3));
     entry.lane        = 2'($urandom_range(0, MAX_LANES - 1));
     entry.local_index = 8'($urandom_range(0, LANE_INSTRUMENTS - 1));
@@ -734,6 +768,22 @@ module tb_router
         end
       end
 
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (lane_cfg_relation[l]) begin
+          if (expect_relation[l].size() == 0) begin
+            $error("unexpected relation write on lane %0d: %p", l, lane_cfg_rel[l]);
+            errors++;
+          end else begin
+            relation_cfg_t want;
+            want = expect_relation[l].pop_front();
+            if (lane_cfg_rel[l] !== want) begin
+              $error("lane %0d relation write %p, expected %p", l, lane_cfg_rel[l], want);
+              errors++;
+            end
+          end
+        end
+      end
+
       if (sequenced.fire) last_progress = cycle;
     end
 
@@ -760,6 +810,12 @@ module tb_router
   // Table window
   // ==========================================================================
 
+  // The acknowledge of a read, or of a write that touches no relation, comes
+  // in the cycle after the request. A write of an instrument in a relation or
+  // of a new spread is acknowledged 9 cycles after the request.
+  int   access_latency;
+  logic [3:0] access_status;
+
   task automatic table_access(input logic write, input int addr,
                               input logic [TABLE_DATA_W-1:0] wdata,
                               output logic [TABLE_DATA_W-1:0] rdata);
@@ -768,21 +824,275 @@ module tb_router
     instr_table.write = write;
     instr_table.addr  = INSTR_W'(addr);
     instr_table.wdata = wdata;
-    do @(posedge clk); while (!instr_table.ack);
-    rdata = instr_table.rdata;
+    access_latency    = 0;
+    do begin
+      @(posedge clk);
+      access_latency++;
+    end while (!instr_table.ack);
+    access_latency--;
+    rdata         = instr_table.rdata;
+    access_status = cfg.instr_status;
     last_progress = cycle;
     @(negedge clk);
     instr_table.req = 1'b0;
   endtask
 
-  task automatic table_write(int addr, logic configured, instr_entry_t entry);
+  // Slots in use on a lane: instruments with a link
+  function automatic int model_slots(int lane);
+    int used;
+    used = 0;
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+      if (in_relation(i) && int'(model_entry[i].lane) == lane) used++;
+    end
+    return used;
+  endfunction
+
+  function automatic int link_count(int instrument);
+    return int'(model_entry[instrument].link_valid[0]) +
+        int'(model_entry[instrument].link_valid[1]);
+  endfunction
+
+  function automatic logic names_spread(int instrument, int spread);
+    return (model_entry[instrument].link_valid[0] && int'(model_entry[instrument].link0) == spread)
+        || (model_entry[instrument].link_valid[1] && int'(model_entry[instrument].link1) == spread);
+  endfunction
+
+  function automatic logic common_spread(int front, int back);
+    for (int k = 0; k < 2; k++) begin
+      if (model_entry[front].link_valid[k] &&
+          names_spread(back, int'(k == 0 ? model_entry[front].link0 : model_entry[front].link1))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic bad_leg(int leg, int lane);
+    return !model_configured[leg] || model_entry[leg].kind != KIND_OUTRIGHT ||
+        int'(model_entry[leg].lane) != lane;
+  endfunction
+
+  // Outcome of a window write by the rules of the register map, first
+  // failing rule first
+  function automatic logic [3:0] model_rule(int addr, logic configured, instr_entry_t entry);
+    instr_entry_t current;
+    int           front;
+    int           back;
+    int           needed;
+    current = model_entry[addr];
+    front   = int'(entry.link0);
+    back    = int'(entry.link1);
+    if (in_relation(addr)) begin
+      if (current.kind == KIND_SPREAD && (!configured || entry.kind == KIND_OUTRIGHT)) begin
+        if (current.phase == PHASE_OPEN || model_entry[current.link0].phase == PHASE_OPEN ||
+            model_entry[current.link1].phase == PHASE_OPEN) begin
+          return TBL_OPEN;
+        end
+        return TBL_OK;
+      end
+      if (entry.lane != current.lane || entry.local_index != current.local_index ||
+          entry.base != current.base || entry.kind != current.kind ||
+          configured != model_configured[addr] || entry.phase != current.phase ||
+          (current.kind == KIND_SPREAD &&
+           (entry.link0 != current.link0 || entry.link1 != current.link1))) begin
+        return TBL_LOCKED;
+      end
+      return TBL_OK;
+    end
+    if (entry.kind == KIND_SPREAD && configured) begin
+      if (front == back || front == addr || back == addr || bad_leg(front, int'(entry.lane)) ||
+          bad_leg(back, int'(entry.lane))) begin
+        return TBL_LEGS;
+      end
+      if (entry.phase == PHASE_OPEN || model_entry[front].phase == PHASE_OPEN ||
+          model_entry[back].phase == PHASE_OPEN) begin
+        return TBL_OPEN;
+      end
+      if (link_count(front) == 2 || link_count(back) == 2) return TBL_LEG_FULL;
+      if (common_spread(front, back)) return TBL_SAME_LEGS;
+      needed = 1 + int'(!in_relation(front)) + int'(!in_relation(back));
+      if (model_slots(int'(entry.lane)) + needed > RELATION_SLOTS) return TBL_SLOTS;
+    end
+    return TBL_OK;
+  endfunction
+
+  // The offset of a relation, worked out in wide arithmetic and saturated
+  function automatic logic [REL_OFFSET_W-1:0] model_offset(int spread, int front, int back);
+    longint exact;
+    exact = longint'($signed(model_entry[front].base)) - longint'($signed(model_entry[back].base))
+        - longint'($signed(model_entry[spread].base));
+    if (exact > 2047) exact = 2047;
+    if (exact < -2048) exact = -2048;
+    return REL_OFFSET_W'(exact);
+  endfunction
+
+  function automatic relation_cfg_t model_relation(logic add, int spread, int front, int back);
+    relation_cfg_t relation;
+    relation.add          = add;
+    relation.spread_local = model_entry[spread].local_index;
+    relation.front_local  = model_entry[front].local_index;
+    relation.back_local   = model_entry[back].local_index;
+    relation.spread       = INSTR_W'(spread);
+    relation.front        = INSTR_W'(front);
+    relation.back         = INSTR_W'(back);
+    relation.spread_base  = model_entry[spread].base;
+    relation.front_base   = model_entry[front].base;
+    relation.back_base    = model_entry[back].base;
+    relation.offset       = model_offset(spread, front, back);
+    return relation;
+  endfunction
+
+  function automatic void leg_add(int leg, int spread);
+    if (!model_entry[leg].link_valid[0]) begin
+      model_entry[leg].link_valid[0] = 1'b1;
+      model_entry[leg].link0 = INSTR_W'(spread);
+    end else begin
+      model_entry[leg].link_valid[1] = 1'b1;
+      model_entry[leg].link1 = INSTR_W'(spread);
+    end
+  endfunction
+
+  function automatic void leg_drop(int leg, int spread);
+    if (model_entry[leg].link_valid[0] && int'(model_entry[leg].link0) == spread) begin
+      model_entry[leg].link_valid[0] = 1'b0;
+      model_entry[leg].link0 = '0;
+    end
+    if (model_entry[leg].link_valid[1] && int'(model_entry[leg].link1) == spread) begin
+      model_entry[leg].link_valid[1] = 1'b0;
+      model_entry[leg].link1 = '0;
+    end
+  endfunction
+
+  // Window write checked against the rules. The legs of a spread go in the
+  // links of the written entry. Returns the outcome.
+  task automatic table_write_checked(int addr, logic configured, instr_entry_t entry,
+                                     output logic [3:0] outcome);
     logic [TABLE_DATA_W-1:0] unused_rdata;
+    logic [             3:0] want;
+    logic                    slow;
+
+    want = model_rule(addr, configured, entry);
+    slow = in_relation(addr) || (entry.kind == KIND_SPREAD && configured);
+    if (want == TBL_OK) model_accept(addr, configured, entry);
+    table_access(1'b1, addr, {configured, entry}, unused_rdata);
+    outcome = access_status;
+    outcome_count[want]++;
+    if (access_status !== want) begin
+      $error("instrument %0d write outcome %0d, expected %0d", addr, access_status, want);
+      errors++;
+    end
+    if (access_latency != (slow ? 9 : 1)) begin
+      $error("instrument %0d write acknowledged %0d cycles after the request, expected %0d",
+             addr, access_latency, slow ? 9 : 1);
+      errors++;
+    end
+  endtask
+
+  // Table, lane copy and relation writes of an accepted write
+  function automatic void model_accept(int addr, logic configured, instr_entry_t entry);
+    logic         adding;
+    instr_entry_t stored;
+    int           front;
+    int           back;
+
+    stored = entry;
+    adding = 1'b0;
+    if (in_relation(addr) && model_entry[addr].kind == KIND_SPREAD &&
+        (!configured || entry.kind == KIND_OUTRIGHT)) begin
+      // Removal
+      front = int'(model_entry[addr].link0);
+      back  = int'(model_entry[addr].link1);
+      if (int'(model_entry[addr].lane) < NUM_LANES) begin
+        expect_relation[model_entry[addr].lane].push_back(model_relation(1'b0, addr, front, back));
+      end
+      leg_drop(front, addr);
+      leg_drop(back, addr);
+      stored.link_valid = '0;
+      stored.link0 = '0;
+      stored.link1 = '0;
+    end else if (in_relation(addr)) begin
+      stored.link_valid = model_entry[addr].link_valid;
+      stored.link0 = model_entry[addr].link0;
+      stored.link1 = model_entry[addr].link1;
+    end else if (entry.kind == KIND_SPREAD && configured) begin
+      front = int'(entry.link0);
+      back  = int'(entry.link1);
+      stored.link_valid = 2'b11;
+      adding = 1'b1;
+      leg_add(front, addr);
+      leg_add(back, addr);
+    end else begin
+      stored.link_valid = '0;
+      stored.link0 = '0;
+      stored.link1 = '0;
+    end
     model_configured[addr] = configured;
-    model_entry[addr]      = entry;
+    model_entry[addr] = stored;
     if (int'(entry.lane) < NUM_LANES) begin
       expect_cfg.push_back({8'(entry.lane), entry.local_index, 6'd0, INSTR_W'(addr), entry.base});
     end
-    table_access(1'b1, addr, {configured, entry}, unused_rdata);
+    if (adding && int'(entry.lane) < NUM_LANES) begin
+      expect_relation[entry.lane].push_back(model_relation(1'b1, addr, front, back));
+    end
+  endfunction
+
+  task automatic table_write(int addr, logic configured, instr_entry_t entry);
+    logic [3:0] outcome;
+    table_write_checked(addr, configured, entry, outcome);
+  endtask
+
+  // Entries of the relation tests
+  function automatic instr_entry_t outright(int lane, int instrument, logic [1:0] phase);
+    instr_entry_t entry;
+    entry             = '0;
+    entry.lane        = LANE_W'(lane);
+    entry.local_index = LOCAL_INSTR_W'(instrument % LANE_INSTRUMENTS);
+    entry.base        = 32'($urandom_range(0, 4000)) - 32'd1000;
+    entry.ref_price   = entry.base + 32'($urandom_range(0, 255));
+    entry.phase       = phase;
+    return entry;
+  endfunction
+
+  function automatic instr_entry_t outright_based(int lane, int instrument,
+                                                  logic [PRICE_W-1:0] base);
+    instr_entry_t entry;
+    entry           = outright(lane, instrument, PHASE_PREOPEN);
+    entry.base      = base;
+    entry.ref_price = base;
+    return entry;
+  endfunction
+
+  function automatic instr_entry_t spread_entry(int lane, int instrument, int front, int back,
+                                                logic [1:0] phase);
+    instr_entry_t entry;
+    entry       = outright(lane, instrument, phase);
+    entry.kind  = KIND_SPREAD;
+    entry.base  = 32'($urandom_range(0, 600)) - 32'd300;
+    entry.link0 = INSTR_W'(front);
+    entry.link1 = INSTR_W'(back);
+    return entry;
+  endfunction
+
+  // The outcome the test names must agree with the rules, and a write after
+  // a refusal must find the table unchanged
+  task automatic expect_outcome(int addr, logic configured, instr_entry_t entry,
+                                logic [3:0] want);
+    logic [3:0] outcome;
+    table_write_checked(addr, configured, entry, outcome);
+    if (outcome !== want) begin
+      $error("instrument %0d write gave outcome %0d, the test expects %0d", addr, outcome, want);
+      errors++;
+    end
+    if (want != TBL_OK) table_check(addr);
+  endtask
+
+  task automatic check_relation_offset(int spread, int want);
+    logic [REL_OFFSET_W-1:0] offset;
+    offset = model_offset(spread, int'(model_entry[spread].link0), int'(model_entry[spread].link1));
+    if (offset !== REL_OFFSET_W'(want)) begin
+      $error("spread %0d offset %0d, expected %0d", spread, $signed(offset), want);
+      errors++;
+    end
   endtask
 
   task automatic table_check(int addr);
@@ -899,6 +1209,11 @@ module tb_router
   // Sequences
   // ==========================================================================
 
+  function automatic logic relations_pending();
+    for (int l = 0; l < NUM_LANES; l++) if (expect_relation[l].size() != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic logic lanes_pending();
     for (int l = 0; l < NUM_LANES; l++) if (expect_lane[l].size() != 0) return 1'b1;
     return 1'b0;
@@ -907,7 +1222,7 @@ module tb_router
   task automatic wait_drained();
     while (send_queue.size() != 0 || sequenced.valid || expect_order.size() != 0 ||
            expect_direct.size() != 0 || !cfg.router_idle || lanes_pending() ||
-           expect_cfg.size() != 0) begin
+           expect_cfg.size() != 0 || relations_pending()) begin
       @(posedge clk);
     end
     repeat (4) @(posedge clk);
@@ -1008,6 +1323,12 @@ module tb_router
       expect_lane_tag[l].delete();
     end
     model_configured = '0;
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+      model_entry[i].link_valid = '0;
+      model_entry[i].link0 = '0;
+      model_entry[i].link1 = '0;
+    end
+    for (int l = 0; l < NUM_LANES; l++) expect_relation[l].delete();
     configured_list.delete();
     last_tag = 0;
   endfunction
@@ -1029,6 +1350,8 @@ module tb_router
     walk_changed       = 0;
     walk_kept          = 0;
     uncross_count      = 0;
+    phase_commands     = 0;
+    outcome_count      = '{default: 0};
     reads_read_stalled = 0;
     reads_walk_stalled = 0;
     cycle              = 0;
@@ -1330,6 +1653,301 @@ module tb_router
           errors++;
         end
         wait_drained();
+      end
+
+      "relations": begin
+        instr_entry_t entry;
+        logic [3:0]   outcome;
+        int           spread;
+        int           count_from;
+        int           related_open;
+        lane_enable     = 4'hF;
+        cfg.lane_enable = lane_enable;
+        configured_list.delete();
+
+        // Slots of lane 3, a chain of spreads over outrights 500 to 535.
+        // 31 spreads hold 63 slots, and a spread between the two ends of the
+        // chain takes the last one.
+        for (int i = 500; i <= 535; i++) begin
+          table_write(i, 1'b1, outright(3, i, PHASE_CLOSED));
+        end
+        for (int k = 0; k <= 30; k++) begin
+          expect_outcome(600 + k, 1'b1, spread_entry(3, 600 + k, 500 + k, 501 + k, PHASE_CLOSED),
+                         TBL_OK);
+        end
+        expect_outcome(631, 1'b1, spread_entry(3, 631, 500, 531, PHASE_CLOSED), TBL_OK);
+        expect_outcome(632, 1'b1, spread_entry(3, 632, 532, 533, PHASE_CLOSED), TBL_SLOTS);
+        expect_outcome(632, 1'b1, spread_entry(3, 632, 501, 532, PHASE_CLOSED), TBL_LEG_FULL);
+
+        // Removal frees the spread's slot and those of legs left with no link
+        entry = model_entry[631];
+        entry.kind = KIND_OUTRIGHT;
+        expect_outcome(631, 1'b1, entry, TBL_OK);
+        expect_outcome(632, 1'b1, spread_entry(3, 632, 532, 533, PHASE_CLOSED), TBL_SLOTS);
+        expect_outcome(632, 1'b1, spread_entry(3, 632, 500, 532, PHASE_CLOSED), TBL_SLOTS);
+        expect_outcome(632, 1'b1, spread_entry(3, 632, 531, 500, PHASE_CLOSED), TBL_OK);
+        entry = model_entry[600];
+        expect_outcome(600, 1'b0, entry, TBL_OK);
+        entry = model_entry[632];
+        expect_outcome(632, 1'b0, entry, TBL_OK);
+        expect_outcome(633, 1'b1, spread_entry(3, 633, 532, 533, PHASE_CLOSED), TBL_OK);
+        expect_outcome(634, 1'b1, spread_entry(3, 634, 534, 535, PHASE_CLOSED), TBL_SLOTS);
+        if (model_slots(3) != RELATION_SLOTS) begin
+          $error("lane 3 holds %0d relation slots, expected %0d", model_slots(3), RELATION_SLOTS);
+          errors++;
+        end
+        wait_drained();
+
+        // Outrights 100 to 140 on lane 0 in PREOPEN, 150 on lane 1, 151 not
+        // configured, and a lane 3 spread leaves the lane
+        lane_enable     = 4'h7;
+        cfg.lane_enable = lane_enable;
+        for (int i = 100; i <= 140; i++) begin
+          table_write(i, 1'b1, outright(0, i, PHASE_PREOPEN));
+          configured_list.push_back(i);
+        end
+        table_write(150, 1'b1, outright(1, 150, PHASE_PREOPEN));
+        table_write(151, 1'b0, outright(0, 151, PHASE_PREOPEN));
+
+        // Legs that are equal, the spread itself, unconfigured, on another
+        // lane, or a spread
+        expect_outcome(200, 1'b1, spread_entry(0, 200, 100, 100, PHASE_PREOPEN), TBL_LEGS);
+        expect_outcome(200, 1'b1, spread_entry(0, 200, 200, 101, PHASE_PREOPEN), TBL_LEGS);
+        expect_outcome(200, 1'b1, spread_entry(0, 200, 101, 200, PHASE_PREOPEN), TBL_LEGS);
+        expect_outcome(200, 1'b1, spread_entry(0, 200, 100, 151, PHASE_PREOPEN), TBL_LEGS);
+        expect_outcome(200, 1'b1, spread_entry(0, 200, 150, 100, PHASE_PREOPEN), TBL_LEGS);
+        expect_outcome(201, 1'b1, spread_entry(0, 201, 100, 101, PHASE_PREOPEN), TBL_OK);
+        expect_outcome(200, 1'b1, spread_entry(0, 200, 201, 102, PHASE_PREOPEN), TBL_LEGS);
+        expect_outcome(200, 1'b1, spread_entry(0, 200, 102, 201, PHASE_PREOPEN), TBL_LEGS);
+
+        // A spread written OPEN or with an OPEN leg
+        expect_outcome(200, 1'b1, spread_entry(0, 200, 102, 103, PHASE_OPEN), TBL_OPEN);
+        send_control(CTL_SET_PHASE, 104, PHASE_OPEN, 0);
+        wait_drained();
+        expect_outcome(200, 1'b1, spread_entry(0, 200, 105, 104, PHASE_PREOPEN), TBL_OPEN);
+        count_from = phase_commands;
+        send_control(CTL_SET_PHASE, 104, PHASE_PREOPEN, 0);
+        wait_drained();
+        if (phase_commands != count_from) begin
+          $error("an instrument in no relation gave a phase command");
+          errors++;
+        end
+
+        // A leg of two spreads, and two legs already joined
+        expect_outcome(202, 1'b1, spread_entry(0, 202, 102, 100, PHASE_PREOPEN), TBL_OK);
+        expect_outcome(200, 1'b1, spread_entry(0, 200, 100, 103, PHASE_PREOPEN), TBL_LEG_FULL);
+        expect_outcome(200, 1'b1, spread_entry(0, 200, 103, 100, PHASE_PREOPEN), TBL_LEG_FULL);
+        expect_outcome(203, 1'b1, spread_entry(0, 203, 105, 106, PHASE_CLOSED), TBL_OK);
+        expect_outcome(200, 1'b1, spread_entry(0, 200, 106, 105, PHASE_PREOPEN), TBL_SAME_LEGS);
+        expect_outcome(200, 1'b1, spread_entry(0, 200, 105, 106, PHASE_PREOPEN), TBL_SAME_LEGS);
+
+        // Offsets beyond and at the ends of the 12-bit range
+        table_write(110, 1'b1, outright_based(0, 110, 32'h7FFF_FF00));
+        table_write(111, 1'b1, outright_based(0, 111, 32'h8000_0000));
+        table_write(112, 1'b1, outright_based(0, 112, 32'd2047));
+        table_write(113, 1'b1, outright_based(0, 113, 32'd0));
+        table_write(114, 1'b1, outright_based(0, 114, 32'd2047));
+        table_write(115, 1'b1, outright_based(0, 115, 32'd0));
+        entry = spread_entry(0, 204, 110, 111, PHASE_PREOPEN);
+        entry.base = 32'hFFFF_FF00;
+        expect_outcome(204, 1'b1, entry, TBL_OK);
+        entry = spread_entry(0, 205, 111, 112, PHASE_PREOPEN);
+        entry.base = 32'h0000_0100;
+        expect_outcome(205, 1'b1, entry, TBL_OK);
+        entry = spread_entry(0, 206, 112, 113, PHASE_PREOPEN);
+        entry.base = 32'd0;
+        expect_outcome(206, 1'b1, entry, TBL_OK);
+        entry = spread_entry(0, 207, 115, 114, PHASE_PREOPEN);
+        entry.base = 32'd1;
+        expect_outcome(207, 1'b1, entry, TBL_OK);
+        check_relation_offset(204, 2047);
+        check_relation_offset(205, -2048);
+        check_relation_offset(206, 2047);
+        check_relation_offset(207, -2048);
+
+        // A leg or spread in a relation takes a new reference price only
+        entry = model_entry[101];
+        entry.base = entry.base + 32'd1;
+        expect_outcome(101, 1'b1, entry, TBL_LOCKED);
+        entry = model_entry[101];
+        entry.lane = 2'd1;
+        expect_outcome(101, 1'b1, entry, TBL_LOCKED);
+        entry = model_entry[101];
+        entry.local_index = entry.local_index + 8'd1;
+        expect_outcome(101, 1'b1, entry, TBL_LOCKED);
+        entry = model_entry[101];
+        entry.phase = PHASE_HALTED;
+        expect_outcome(101, 1'b1, entry, TBL_LOCKED);
+        entry = model_entry[101];
+        expect_outcome(101, 1'b0, entry, TBL_LOCKED);
+        entry = model_entry[101];
+        entry.kind = KIND_SPREAD;
+        expect_outcome(101, 1'b1, entry, TBL_LOCKED);
+        entry = model_entry[101];
+        entry.ref_price = entry.ref_price + 32'd9;
+        entry.link_valid = '0;
+        entry.link0 = 10'd7;
+        expect_outcome(101, 1'b1, entry, TBL_OK);
+        entry = model_entry[201];
+        entry.link1 = 10'd103;
+        expect_outcome(201, 1'b1, entry, TBL_LOCKED);
+        entry = model_entry[201];
+        entry.base = entry.base - 32'd1;
+        expect_outcome(201, 1'b1, entry, TBL_LOCKED);
+        entry = model_entry[201];
+        entry.ref_price = entry.ref_price - 32'd5;
+        expect_outcome(201, 1'b1, entry, TBL_OK);
+        check_table();
+
+        // Phase commands as related instruments leave OPEN. Every entry on
+        // lane 0 enters OPEN through its uncross first.
+        configured_list.push_back(201);
+        configured_list.push_back(202);
+        configured_list.push_back(203);
+        send_walk(PHASE_OPEN);
+        wait_drained();
+        related_open = 0;
+        for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+          if (usable(i) && in_relation(i) && model_entry[i].phase == PHASE_OPEN) related_open++;
+        end
+        if (related_open < 14) begin
+          $error("only %0d instruments in a relation are OPEN", related_open);
+          errors++;
+        end
+
+        // Removal while the spread or a leg is OPEN
+        entry = model_entry[201];
+        expect_outcome(201, 1'b0, entry, TBL_OPEN);
+        count_from = phase_commands;
+        send_control(CTL_SET_PHASE, 201, PHASE_HALTED, 0);
+        send_control(CTL_SET_PHASE, 130, PHASE_HALTED, 0);
+        wait_drained();
+        if (phase_commands != count_from + 1) begin
+          $error("single phase changes gave %0d phase commands, expected 1",
+                 phase_commands - count_from);
+          errors++;
+        end
+        expect_outcome(201, 1'b0, entry, TBL_OPEN);
+
+        // A walk out of OPEN, then a walk that changes nothing
+        count_from = phase_commands;
+        send_walk(PHASE_PREOPEN);
+        send_walk(PHASE_PREOPEN);
+        wait_drained();
+        if (phase_commands != count_from + related_open - 1) begin
+          $error("walk out of OPEN gave %0d phase commands, expected %0d",
+                 phase_commands - count_from, related_open - 1);
+          errors++;
+        end
+
+        // Removal once all three are out of OPEN. Leg 100 drops both
+        // spreads, and a new spread takes its first link again.
+        entry = model_entry[201];
+        expect_outcome(201, 1'b0, entry, TBL_OK);
+        entry = model_entry[202];
+        entry.kind = KIND_OUTRIGHT;
+        expect_outcome(202, 1'b1, entry, TBL_OK);
+        if (model_entry[100].link_valid != 2'b00) begin
+          $error("leg 100 keeps links after both its spreads were removed");
+          errors++;
+        end
+        expect_outcome(208, 1'b1, spread_entry(0, 208, 101, 100, PHASE_PREOPEN), TBL_OK);
+        configured_list.push_back(208);
+        check_table();
+        $display("tb_router: outcomes OK %0d, LEGS %0d, LEG_FULL %0d, SAME_LEGS %0d, SLOTS %0d, LOCKED %0d, OPEN %0d, %0d phase commands",
+                 outcome_count[TBL_OK], outcome_count[TBL_LEGS], outcome_count[TBL_LEG_FULL],
+                 outcome_count[TBL_SAME_LEGS], outcome_count[TBL_SLOTS], outcome_count[TBL_LOCKED],
+                 outcome_count[TBL_OPEN], phase_commands);
+      end
+
+      "relations_random": begin
+        int pool_first;
+        int pool_size;
+        int common_codes[4];
+        common_codes    = '{TBL_OK, TBL_LEGS, TBL_LOCKED, TBL_OPEN};
+        lane_enable     = 4'hF;
+        cfg.lane_enable = lane_enable;
+        pool_first      = 700;
+        pool_size       = 40;
+        for (int round = 0; round < 12; round++) begin
+          // Table writes while stopped, about half of them on relations
+          for (int n = 0; n < 60; n++) begin
+            instr_entry_t entry;
+            int addr;
+            int pick;
+            int lane;
+            addr = pool_first + $urandom_range(0, pool_size - 1);
+            lane = $urandom_range(0, 9) == 0 ? 1 : 0;
+            pick = $urandom_range(0, 99);
+            if (pick < 40) begin
+              entry = spread_entry(lane, addr, pool_first + $urandom_range(0, pool_size - 1),
+                                   pool_first + $urandom_range(0, pool_size - 1),
+                                   2'($urandom_range(0, 3)));
+              if ($urandom_range(0, 3) == 0) entry.phase = PHASE_OPEN;
+              else if (entry.phase == PHASE_OPEN) entry.phase = PHASE_PREOPEN;
+
+              // Some take the legs of a spread that exists, in either order
+              if ($urandom_range(0, 3) == 0) begin
+                int other;
+                other = pool_first + $urandom_range(0, pool_size - 1);
+                if (model_entry[other].kind == KIND_SPREAD && in_relation(other)) begin
+                  entry.link0 = $urandom_range(0, 1) ? model_entry[other].link0 :
+                                                       model_entry[other].link1;
+                  entry.link1 = entry.link0 == model_entry[other].link0 ?
+                      model_entry[other].link1 : model_entry[other].link0;
+                end
+              end
+              table_write(addr, $urandom_range(0, 9) != 0, entry);
+            end else if (pick < 75 && model_configured[addr]) begin
+              // Rewrite of the entry as it stands, with one field changed
+              entry = model_entry[addr];
+              case ($urandom_range(0, 7))
+                0: entry.kind = !entry.kind;
+                1: entry.base = entry.base + 32'd1;
+                2: entry.phase = 2'($urandom_range(0, 3));
+                3: entry.link0 = INSTR_W'(pool_first + $urandom_range(0, pool_size - 1));
+                4: entry.lane = 2'($urandom_range(0, 1));
+                default: entry.ref_price = entry.ref_price + 32'($urandom_range(1, 9));
+              endcase
+              table_write(addr, $urandom_range(0, 5) != 0, entry);
+            end else begin
+              entry = outright(lane, addr, 2'($urandom_range(0, 3)));
+              table_write(addr, $urandom_range(0, 9) != 0, entry);
+            end
+          end
+          wait_drained();
+
+          // Traffic with walks and single phase changes
+          configured_list.delete();
+          for (int i = pool_first; i < pool_first + pool_size; i++) begin
+            if (model_configured[i]) configured_list.push_back(i);
+          end
+          if (configured_list.size() == 0) continue;
+          for (int n = 0; n < 30; n++) begin
+            send_control(CTL_SET_PHASE, configured_list[$urandom_range(0, configured_list.size() - 1)],
+                         2'($urandom_range(0, 3)), 0);
+            if ($urandom_range(0, 9) == 0) send_walk(2'($urandom_range(0, 3)));
+            if ($urandom_range(0, 3) == 0) send(3, 0, 2);
+          end
+          wait_drained();
+          check_table();
+        end
+        $display("tb_router: outcomes OK %0d, LEGS %0d, LEG_FULL %0d, SAME_LEGS %0d, SLOTS %0d, LOCKED %0d, OPEN %0d, %0d phase commands, %0d uncrosses",
+                 outcome_count[TBL_OK], outcome_count[TBL_LEGS], outcome_count[TBL_LEG_FULL],
+                 outcome_count[TBL_SAME_LEGS], outcome_count[TBL_SLOTS], outcome_count[TBL_LOCKED],
+                 outcome_count[TBL_OPEN], phase_commands, uncross_count);
+        // LEG_FULL, SAME_LEGS and SLOTS are rare here and covered by the
+        // directed test
+        foreach (common_codes[n]) begin
+          if (outcome_count[common_codes[n]] == 0) begin
+            $error("no write gave outcome %0d", common_codes[n]);
+            errors++;
+          end
+        end
+        if (phase_commands < 20) begin
+          $error("only %0d phase commands", phase_commands);
+          errors++;
+        end
       end
 
       default: begin
