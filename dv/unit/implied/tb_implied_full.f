@@ -1,0 +1,2 @@
+-f dv/unit/implied/tb_implied.f
+dv/unit/implied/tb_implied_full.sv

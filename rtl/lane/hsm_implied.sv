@@ -1,0 +1,715 @@
+// ============================================================================
+// hsm_implied.sv : relation copy, book copy and implied candidates
+// ============================================================================
+
+// Each slot keeps its own copy of the best price of every source book of
+// its relations, so the candidate of a slot is formed from its own flops and
+// no slot reads another through a 64-way select in the candidate path.
+module hsm_implied
+  import hsm_pkg::*;
+  import hsm_lane_pkg::*;
+#(
+    parameter int LANE_INSTRUMENTS = 256
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  cfg_relation,
+    input  relation_cfg_t         cfg_rel,
+           hsm_implied_if.implied port,
+           hsm_ladder_if.monitor  book,
+    output logic                  quiet
+);
+
+  localparam int SLOTS = RELATION_SLOTS;
+  localparam int SLOT_INDEX_W = RELATION_SLOT_W;
+  localparam int LINKS = 2;
+  localparam int SUM_W = LEVEL_W + 6;
+
+  localparam int MEMBER_SPREAD = 0;
+  localparam int MEMBER_FRONT = 1;
+  localparam int MEMBER_BACK = 2;
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+
+  // Relation copy
+  logic                              slot_used         [SLOTS];
+  logic          [LOCAL_INSTR_W-1:0] slot_local        [SLOTS];
+  logic          [      INSTR_W-1:0] slot_instrument   [SLOTS];
+  logic          [      PRICE_W-1:0] slot_base         [SLOTS];
+  logic                              slot_open         [SLOTS];
+  logic                              link_valid        [SLOTS] [LINKS];
+  logic                              link_front        [SLOTS] [LINKS];
+  logic          [LOCAL_INSTR_W-1:0] link_a_local      [SLOTS] [LINKS];
+  logic          [LOCAL_INSTR_W-1:0] link_b_local      [SLOTS] [LINKS];
+  logic          [ SLOT_INDEX_W-1:0] link_a_slot       [SLOTS] [LINKS];
+  logic          [ SLOT_INDEX_W-1:0] link_b_slot       [SLOTS] [LINKS];
+  logic signed   [ REL_OFFSET_W-1:0] link_offset       [SLOTS] [LINKS];
+  logic                              link_a_open       [SLOTS] [LINKS];
+  logic                              link_b_open       [SLOTS] [LINKS];
+  logic                              link_active       [SLOTS] [LINKS];
+  logic                              link_mark         [SLOTS] [LINKS];
+  logic                              prefer_second     [SLOTS];
+
+  // Book copy, own sides and the sides of both sources of each link
+  best_t                             best              [SLOTS] [    2];
+  logic                              best_known        [SLOTS] [    2];
+  logic                              total_known       [SLOTS] [    2];
+  logic          [      TOTAL_W-1:0] total             [SLOTS] [    2];
+  best_t                             copy_a            [SLOTS] [LINKS] [2];
+  best_t                             copy_b            [SLOTS] [LINKS] [2];
+
+  // Implied price of each link, and the registered candidates
+  logic                              link_ok           [SLOTS] [LINKS] [2];
+  logic          [      LEVEL_W-1:0] link_level        [SLOTS] [LINKS] [2];
+  logic                              cand_valid_q      [SLOTS] [    2];
+  logic          [      LEVEL_W-1:0] cand_level_q      [SLOTS] [    2];
+  logic                              cand_link_q       [SLOTS] [    2];
+
+  logic          [        SLOTS-1:0] touched;
+  logic          [        SLOTS-1:0] slot_init;
+  logic          [        SLOTS-1:0] slot_free;
+  logic                              marks_clear;
+  logic                              dirty_next;
+  logic                              tops_busy;
+
+  // ==========================================================================
+  // Relation writes
+  // ==========================================================================
+
+  // The links take the local indices, the spread number and the offset
+  /* verilator lint_off UNUSEDSIGNAL */
+  relation_cfg_t                     rel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              cfg_idle;
+  logic                              cfg_link;
+  logic                              cfg_remove;
+  logic          [ SLOT_INDEX_W-1:0] member_slot       [    3];
+  logic          [LOCAL_INSTR_W-1:0] member_local;
+  logic          [      INSTR_W-1:0] member_instrument;
+  logic          [      PRICE_W-1:0] member_base;
+  logic          [ SLOT_INDEX_W-1:0] rank              [SLOTS];
+
+  hsm_implied_config #(
+      .SLOTS       (SLOTS),
+      .SLOT_INDEX_W(SLOT_INDEX_W)
+  ) u_config (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_relation     (cfg_relation),
+      .cfg_rel          (cfg_rel),
+      .slot_used        (slot_used),
+      .slot_local       (slot_local),
+      .slot_instrument  (slot_instrument),
+      .slot_free        (slot_free),
+      .rel              (rel),
+      .cfg_idle         (cfg_idle),
+      .cfg_link         (cfg_link),
+      .cfg_remove       (cfg_remove),
+      .member_slot      (member_slot),
+      .member_local     (member_local),
+      .member_instrument(member_instrument),
+      .member_base      (member_base),
+      .slot_init        (slot_init),
+      .rank             (rank)
+  );
+
+  // ==========================================================================
+  // Book snoop
+  // ==========================================================================
+
+  // Best updates come from the engines and, during a tops step, from the
+  // fetched best prices. The two never meet in one cycle.
+  logic                      fetch_update;
+  logic  [LOCAL_INSTR_W-1:0] fetch_update_instr;
+  logic                      fetch_update_side;
+  best_t                     fetch_update_value;
+
+  logic                      best_bus;
+  logic  [LOCAL_INSTR_W-1:0] best_bus_instr;
+  logic                      best_bus_side;
+  best_t                     best_bus_value;
+
+  assign best_bus       = book.best_write || fetch_update;
+  assign best_bus_instr = book.best_write ? book.best_write_instr : fetch_update_instr;
+  assign best_bus_side  = book.best_write ? book.best_write_side : fetch_update_side;
+  assign best_bus_value = book.best_write ? book.best_write_value : fetch_update_value;
+
+  // Level reads give their data in the next cycle. A read under
+  // read_occupied is made only when its level is occupied, as in the ladder.
+  // Reads of instruments without a slot are not held, so traffic without
+  // relations loads none of these registers.
+  logic                     level_read;
+  logic                     read_pending;
+  logic [LOCAL_INSTR_W-1:0] read_pending_instr;
+  logic                     read_pending_side;
+  logic [      LEVEL_W-1:0] read_pending_level;
+
+  assign level_read = ((book.read || (book.read_occupied && book.row_occupied)) &&
+                       port.related[book.read_instr]) || port.fetch_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_pending <= 1'b0;
+    end else if (read_pending != level_read) begin
+      read_pending <= level_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (level_read) begin
+      read_pending_instr <= port.fetch_read ? port.fetch_instr : book.read_instr;
+      read_pending_side  <= port.fetch_read ? port.fetch_side : book.read_side;
+      read_pending_level <= port.fetch_read ? port.fetch_level : book.read_level;
+    end
+  end
+
+  // Changes by instrument, one flag per port, formed by the slot of that
+  // instrument and read by the slots that hold it as a source. They are
+  // registered with the instrument, so the marks follow one cycle after the
+  // book copy and the compare of a new total stays out of the mark path.
+  logic [        SLOTS-1:0] best_changed;
+  logic [        SLOTS-1:0] write_changed;
+  logic [        SLOTS-1:0] read_changed;
+  logic                     best_change;
+  logic                     write_change;
+  logic                     read_change;
+  logic [LOCAL_INSTR_W-1:0] best_change_instr;
+  logic [LOCAL_INSTR_W-1:0] write_change_instr;
+  logic [LOCAL_INSTR_W-1:0] read_change_instr;
+  logic                     own_change         [SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      best_change  <= 1'b0;
+      write_change <= 1'b0;
+      read_change  <= 1'b0;
+    end else if ((best_change != |best_changed) || (write_change != |write_changed) ||
+                 (read_change != |read_changed)) begin
+      best_change  <= |best_changed;
+      write_change <= |write_changed;
+      read_change  <= |read_changed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|best_changed) begin
+      best_change_instr <= best_bus_instr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|write_changed) begin
+      write_change_instr <= book.write_instr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|read_changed) begin
+      read_change_instr <= read_pending_instr;
+    end
+  end
+
+  // ==========================================================================
+  // Slots
+  // ==========================================================================
+
+  logic [SLOTS-1:0] mark_next_any;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    logic own_best;
+    logic own_write;
+    logic own_read;
+    logic own_phase;
+    logic open_next;
+    logic free_now;
+    logic link_add;
+    logic link_index;
+    logic side_changed[2];
+    logic own_changed;
+    logic unknown_set;
+    logic link_drop[LINKS];
+    logic active_next[LINKS];
+    logic a_open_next[LINKS];
+    logic b_open_next[LINKS];
+    logic mark_set[LINKS];
+    logic mark_next[LINKS];
+
+    assign own_best = slot_used[s] && best_bus && (best_bus_instr == slot_local[s]);
+    assign own_write = slot_used[s] && book.write && (book.write_instr == slot_local[s]);
+    assign own_read = slot_used[s] && read_pending && (read_pending_instr == slot_local[s]);
+    assign own_phase = port.phase_write && (port.phase_instr == slot_local[s]);
+    assign open_next = own_phase ? port.phase_open : slot_open[s];
+
+    // Relation copy
+    assign link_add = cfg_link && slot_used[s] &&
+        ((member_slot[MEMBER_SPREAD] == SLOT_INDEX_W'(s)) ||
+         (member_slot[MEMBER_FRONT] == SLOT_INDEX_W'(s)) ||
+         (member_slot[MEMBER_BACK] == SLOT_INDEX_W'(s)));
+    assign link_index = link_valid[s][0];
+
+    for (genvar j = 0; j < LINKS; j++) begin : g_drop
+      assign link_drop[j] = cfg_remove && slot_used[s] && link_valid[s][j] &&
+          (((slot_local[s] == rel.spread_local) && (j == 0)) ||
+           ((slot_local[s] == rel.front_local) && link_front[s][j] &&
+            (link_a_local[s][j] == rel.spread_local)) ||
+           ((slot_local[s] == rel.back_local) && !link_front[s][j] &&
+            (link_b_local[s][j] == rel.spread_local)));
+    end
+
+    assign free_now = slot_used[s] && (link_drop[0] || !link_valid[s][0]) &&
+        (link_drop[1] || !link_valid[s][1]) && (link_drop[0] || link_drop[1]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        slot_used[s] <= 1'b0;
+      end else if (slot_init[s] || free_now) begin
+        slot_used[s] <= slot_init[s];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (slot_init[s]) begin
+        slot_local[s]      <= member_local;
+        slot_instrument[s] <= member_instrument;
+        slot_base[s]       <= member_base;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        slot_open[s] <= 1'b0;
+      end else if (slot_init[s] || (own_phase && slot_used[s] && (open_next != slot_open[s]))) begin
+        slot_open[s] <= !slot_init[s] && open_next;
+      end
+    end
+
+    for (genvar j = 0; j < LINKS; j++) begin : g_link
+      logic add_here;
+      logic a_match_best;
+      logic b_match_best;
+      logic source_change;
+      logic open_change;
+
+      assign add_here = link_add && (link_index == 1'(j));
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          link_valid[s][j] <= 1'b0;
+        end else if (add_here || link_drop[j] || slot_init[s]) begin
+          link_valid[s][j] <= add_here;
+        end
+      end
+
+      // A spread takes front and back. The front takes spread and back,
+      // the back takes front and spread.
+      always_ff @(posedge clk) begin
+        if (add_here) begin
+          if (member_slot[MEMBER_SPREAD] == SLOT_INDEX_W'(s)) begin
+            link_front[s][j]   <= 1'b0;
+            link_a_local[s][j] <= rel.front_local;
+            link_b_local[s][j] <= rel.back_local;
+            link_a_slot[s][j]  <= member_slot[MEMBER_FRONT];
+            link_b_slot[s][j]  <= member_slot[MEMBER_BACK];
+          end else if (member_slot[MEMBER_FRONT] == SLOT_INDEX_W'(s)) begin
+            link_front[s][j]   <= 1'b1;
+            link_a_local[s][j] <= rel.spread_local;
+            link_b_local[s][j] <= rel.back_local;
+            link_a_slot[s][j]  <= member_slot[MEMBER_SPREAD];
+            link_b_slot[s][j]  <= member_slot[MEMBER_BACK];
+          end else begin
+            link_front[s][j]   <= 1'b0;
+            link_a_local[s][j] <= rel.front_local;
+            link_b_local[s][j] <= rel.spread_local;
+            link_a_slot[s][j]  <= member_slot[MEMBER_FRONT];
+            link_b_slot[s][j]  <= member_slot[MEMBER_SPREAD];
+          end
+          link_offset[s][j] <= rel.offset;
+        end
+      end
+
+      // Phase of both sources
+      assign a_open_next[j] = (port.phase_write && (port.phase_instr == link_a_local[s][j])) ?
+          port.phase_open : link_a_open[s][j];
+      assign b_open_next[j] = (port.phase_write && (port.phase_instr == link_b_local[s][j])) ?
+          port.phase_open : link_b_open[s][j];
+
+      assign open_change = (a_open_next[j] != link_a_open[s][j]) ||
+          (b_open_next[j] != link_b_open[s][j]);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          link_a_open[s][j] <= 1'b0;
+          link_b_open[s][j] <= 1'b0;
+        end else if (add_here || (link_valid[s][j] && open_change)) begin
+          link_a_open[s][j] <= !add_here && a_open_next[j];
+          link_b_open[s][j] <= !add_here && b_open_next[j];
+        end
+      end
+
+      assign active_next[j] = link_valid[s][j] && !add_here && !link_drop[j] && open_next &&
+          a_open_next[j] && b_open_next[j];
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          link_active[s][j] <= 1'b0;
+        end else if (link_active[s][j] != active_next[j]) begin
+          link_active[s][j] <= active_next[j];
+        end
+      end
+
+      // Source copies
+      assign a_match_best = link_valid[s][j] && best_bus && (best_bus_instr == link_a_local[s][j]);
+      assign b_match_best = link_valid[s][j] && best_bus && (best_bus_instr == link_b_local[s][j]);
+
+      for (genvar d = 0; d < 2; d++) begin : g_copy
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            copy_a[s][j][d] <= '0;
+          end else if (add_here || (a_match_best && (best_bus_side == 1'(d)) &&
+                                    (copy_a[s][j][d] != best_bus_value))) begin
+            copy_a[s][j][d] <= add_here ? '0 : best_bus_value;
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            copy_b[s][j][d] <= '0;
+          end else if (add_here || (b_match_best && (best_bus_side == 1'(d)) &&
+                                    (copy_b[s][j][d] != best_bus_value))) begin
+            copy_b[s][j][d] <= add_here ? '0 : best_bus_value;
+          end
+        end
+      end
+
+      // Marks
+      assign source_change =
+          (best_change && ((best_change_instr == link_a_local[s][j]) ||
+                           (best_change_instr == link_b_local[s][j]))) ||
+          (write_change && ((write_change_instr == link_a_local[s][j]) ||
+                            (write_change_instr == link_b_local[s][j]))) ||
+          (read_change && ((read_change_instr == link_a_local[s][j]) ||
+                           (read_change_instr == link_b_local[s][j])));
+
+      assign mark_set[j] = link_valid[s][j] && !add_here && !link_drop[j] &&
+          ((link_active[s][j] && (own_change[s] || source_change)) ||
+           (active_next[j] != link_active[s][j]));
+
+      assign mark_next[j] = !(add_here || link_drop[j] || slot_init[s]) &&
+          ((link_mark[s][j] && !marks_clear) || mark_set[j]);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          link_mark[s][j] <= 1'b0;
+        end else if (link_mark[s][j] != mark_next[j]) begin
+          link_mark[s][j] <= mark_next[j];
+        end
+      end
+    end
+
+    assign mark_next_any[s] = mark_next[0] || mark_next[1];
+    assign slot_free[s] = free_now;
+    assign touched[s] = link_mark[s][0] || link_mark[s][1];
+
+    // A change of activity leaves the own sides to be fetched
+    assign unknown_set = (link_valid[s][0] && (active_next[0] != link_active[s][0])) ||
+        (link_valid[s][1] && (active_next[1] != link_active[s][1]));
+
+    // Ties of two relations go to the spread with the lower instrument
+    // number, which is fixed when the second relation is added
+    logic               held;
+    logic [INSTR_W-1:0] held_spread;
+
+    assign held = !link_index;
+    assign held_spread = link_front[s][held] ? slot_instrument[link_a_slot[s][held]] :
+        slot_instrument[link_b_slot[s][held]];
+
+    always_ff @(posedge clk) begin
+      if (link_add && link_valid[s][held]) begin
+        prefer_second[s] <= link_index ? (rel.spread < held_spread) : (held_spread < rel.spread);
+      end
+    end
+
+    // Own sides
+    for (genvar d = 0; d < 2; d++) begin : g_side
+      logic                best_hit;
+      logic                write_hit;
+      logic                read_hit;
+      logic                same_best;
+      best_t               best_next;
+      logic                best_known_next;
+      logic                total_known_next;
+      logic  [TOTAL_W-1:0] total_next;
+
+      assign best_hit = own_best && (best_bus_side == 1'(d));
+      assign best_next = best_hit ? best_bus_value : best[s][d];
+      assign same_best = best_known[s][d] && (best[s][d].valid == best_bus_value.valid) &&
+          (!best_bus_value.valid || (best[s][d].level == best_bus_value.level));
+      assign write_hit = own_write && (book.write_side == 1'(d)) && best_next.valid &&
+          (book.write_level == best_next.level);
+      assign read_hit = own_read && (read_pending_side == 1'(d)) && best_next.valid &&
+          (read_pending_level == best_next.level);
+
+      always_comb begin
+        total_next       = total[s][d];
+        total_known_next = total_known[s][d];
+        best_known_next  = best_known[s][d] || best_hit;
+        if (best_hit) begin
+          total_known_next = !best_bus_value.valid || (same_best && total_known[s][d]);
+          if (!best_bus_value.valid) begin
+            total_next = '0;
+          end
+        end
+        if (write_hit) begin
+          total_next       = book.write_entry.visible;
+          total_known_next = 1'b1;
+        end else if (read_hit) begin
+          total_next       = book.read_entry.visible;
+          total_known_next = 1'b1;
+        end
+        if (unknown_set || slot_init[s]) begin
+          best_known_next  = 1'b0;
+          total_known_next = 1'b0;
+        end
+      end
+
+      assign side_changed[d] = (best_next.valid != best[s][d].valid) ||
+          (best_next.valid && (best_next.level != best[s][d].level)) ||
+          (total_next != total[s][d]);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          best[s][d] <= '0;
+        end else if (slot_init[s] || (best_hit && (best_next != best[s][d]))) begin
+          best[s][d] <= slot_init[s] ? '0 : best_next;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          total[s][d] <= '0;
+        end else if (slot_init[s] || (total_next != total[s][d])) begin
+          total[s][d] <= slot_init[s] ? '0 : total_next;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          best_known[s][d]  <= 1'b0;
+          total_known[s][d] <= 1'b0;
+        end else if ((best_known_next != best_known[s][d]) ||
+                     (total_known_next != total_known[s][d])) begin
+          best_known[s][d]  <= best_known_next;
+          total_known[s][d] <= total_known_next;
+        end
+      end
+    end
+
+    assign own_changed = slot_used[s] && (side_changed[0] || side_changed[1]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        own_change[s] <= 1'b0;
+      end else if (own_change[s] != own_changed) begin
+        own_change[s] <= own_changed;
+      end
+    end
+    assign best_changed[s]  = own_best && own_changed;
+    assign write_changed[s] = own_write && own_changed;
+    assign read_changed[s]  = own_read && own_changed;
+
+    // ========================================================================
+    // Implied prices
+    // ========================================================================
+
+    // A front leg takes the sum of its sources less the offset, a spread or
+    // back leg their difference plus the offset. Source A is on the target
+    // side, and so is source B for a front leg.
+    for (genvar j = 0; j < LINKS; j++) begin : g_price
+      for (genvar d = 0; d < 2; d++) begin : g_target
+        best_t                   source_a;
+        best_t                   source_b;
+        logic signed [SUM_W-1:0] sum;
+
+        assign source_a = copy_a[s][j][d];
+        assign source_b = link_front[s][j] ? copy_b[s][j][d] : copy_b[s][j][1-d];
+
+        always_comb begin
+          if (link_front[s][j]) begin
+            sum = $signed({6'd0, source_a.level}) + $signed({6'd0, source_b.level}) -
+                SUM_W'(link_offset[s][j]);
+          end else begin
+            sum = $signed({6'd0, source_a.level}) - $signed({6'd0, source_b.level}) +
+                SUM_W'(link_offset[s][j]);
+          end
+        end
+
+        assign link_ok[s][j][d] = link_valid[s][j] && link_active[s][j] && source_a.valid &&
+            source_b.valid && (sum[SUM_W-1:LEVEL_W] == '0);
+        assign link_level[s][j][d] = sum[LEVEL_W-1:0];
+      end
+    end
+
+    // Candidates, bids higher and asks lower are better
+    for (genvar d = 0; d < 2; d++) begin : g_cand
+      logic               take_second;
+      logic               any_valid;
+      logic [LEVEL_W-1:0] level_next;
+      logic               second_better;
+
+      assign second_better = (d == 0) ? (link_level[s][1][d] > link_level[s][0][d]) :
+          (link_level[s][1][d] < link_level[s][0][d]);
+      assign take_second = link_ok[s][1][d] && (!link_ok[s][0][d] || second_better ||
+          ((link_level[s][1][d] == link_level[s][0][d]) && prefer_second[s]));
+      assign any_valid = link_ok[s][0][d] || link_ok[s][1][d];
+      assign level_next = !any_valid ? '0 : take_second ? link_level[s][1][d] : link_level[s][0][d];
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          cand_valid_q[s][d] <= 1'b0;
+          cand_level_q[s][d] <= '0;
+          cand_link_q[s][d]  <= 1'b0;
+        end else if ((cand_valid_q[s][d] != any_valid) || (cand_level_q[s][d] != level_next) ||
+                     (cand_link_q[s][d] != (any_valid && take_second))) begin
+          cand_valid_q[s][d] <= any_valid;
+          cand_level_q[s][d] <= level_next;
+          cand_link_q[s][d]  <= any_valid && take_second;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Related instruments
+  // ==========================================================================
+
+  logic [MAX_LANE_INSTR-1:0] related_next;
+
+  always_comb begin
+    related_next = port.related;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_init[s]) begin
+        related_next[member_local] = 1'b1;
+      end else if (slot_free[s]) begin
+        related_next[slot_local[s]] = 1'b0;
+      end
+    end
+    for (int i = LANE_INSTRUMENTS; i < MAX_LANE_INSTR; i++) begin
+      related_next[i] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port.related <= '0;
+    end else if (port.related != related_next) begin
+      port.related <= related_next;
+    end
+  end
+
+  // ==========================================================================
+  // Lookup and sweep candidate
+  // ==========================================================================
+
+  hsm_implied_look #(
+      .SLOTS       (SLOTS),
+      .SLOT_INDEX_W(SLOT_INDEX_W),
+      .LINKS       (LINKS)
+  ) u_look (
+      .look_instr     (port.look_instr),
+      .look_side      (port.look_side),
+      .look_valid     (port.look_valid),
+      .look_level     (port.look_level),
+      .cand_instr     (port.cand_instr),
+      .cand_side      (port.cand_side),
+      .cand_valid     (port.cand_valid),
+      .cand_level     (port.cand_level),
+      .cand_source    (port.cand_source),
+      .slot_used      (slot_used),
+      .slot_local     (slot_local),
+      .slot_instrument(slot_instrument),
+      .slot_base      (slot_base),
+      .link_front     (link_front),
+      .link_a_slot    (link_a_slot),
+      .link_b_slot    (link_b_slot),
+      .copy_a         (copy_a),
+      .copy_b         (copy_b),
+      .cand_valid_q   (cand_valid_q),
+      .cand_level_q   (cand_level_q),
+      .cand_link_q    (cand_link_q)
+  );
+
+  // ==========================================================================
+  // Dirty flag
+  // ==========================================================================
+
+  assign dirty_next = |mark_next_any;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port.dirty <= 1'b0;
+    end else if (port.dirty != dirty_next) begin
+      port.dirty <= dirty_next;
+    end
+  end
+
+  // ==========================================================================
+  // Tops step
+  // ==========================================================================
+
+  hsm_implied_tops #(
+      .SLOTS       (SLOTS),
+      .SLOT_INDEX_W(SLOT_INDEX_W),
+      .LINKS       (LINKS)
+  ) u_tops (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .go                (port.go),
+      .tops_start        (port.tops_start),
+      .tops_owns         (port.tops_owns),
+      .tops_done         (port.tops_done),
+      .tops_emit         (port.tops_emit),
+      .tops_evt          (port.tops_evt),
+      .fetch_read        (port.fetch_read),
+      .fetch_instr       (port.fetch_instr),
+      .fetch_side        (port.fetch_side),
+      .fetch_level       (port.fetch_level),
+      .book_best_buy     (book.best_buy),
+      .book_best_sell    (book.best_sell),
+      .fetch_update      (fetch_update),
+      .fetch_update_instr(fetch_update_instr),
+      .fetch_update_side (fetch_update_side),
+      .fetch_update_value(fetch_update_value),
+      .touched           (touched),
+      .slot_init         (slot_init),
+      .slot_local        (slot_local),
+      .slot_used         (slot_used),
+      .slot_instrument   (slot_instrument),
+      .rank              (rank),
+      .best              (best),
+      .best_known        (best_known),
+      .total_known       (total_known),
+      .total             (total),
+      .link_valid        (link_valid),
+      .link_active       (link_active),
+      .link_front        (link_front),
+      .link_offset       (link_offset),
+      .copy_a            (copy_a),
+      .copy_b            (copy_b),
+      .link_a_slot       (link_a_slot),
+      .link_b_slot       (link_b_slot),
+      .marks_clear       (marks_clear),
+      .busy              (tops_busy)
+  );
+
+  logic change_pending;
+
+  always_comb begin
+    change_pending = best_change || write_change || read_change;
+    for (int s = 0; s < SLOTS; s++) change_pending = change_pending || own_change[s];
+  end
+
+  assign quiet = !port.dirty && !tops_busy && cfg_idle && !read_pending && !change_pending;
+
+endmodule

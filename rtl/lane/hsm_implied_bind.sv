@@ -1,0 +1,34 @@
+// ============================================================================
+// hsm_implied_bind.sv : checker bind of the implied unit
+// ============================================================================
+
+// The fetch state is named by its value, 2, because a bind cannot reach the
+// state type of the tops step
+bind hsm_implied hsm_implied_chk #(
+    .SLOTS       (SLOTS),
+    .SLOT_INDEX_W(SLOT_INDEX_W)
+) u_implied_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_relation   (cfg_relation),
+    .cfg_idle       (cfg_idle),
+    .go             (port.go),
+    .tops_start     (port.tops_start),
+    .tops_owns      (port.tops_owns),
+    .tops_done      (port.tops_done),
+    .tops_emit      (port.tops_emit),
+    .tops_evt       (port.tops_evt),
+    .fetch_read     (port.fetch_read),
+    .fetch_look     (u_tops.state == 3'd2),
+    .fetch_instr    (port.fetch_instr),
+    .best_instr     (book.best_instr),
+    .marks_clear    (marks_clear),
+    .busy           (tops_busy),
+    .book_write     (book.write || book.best_write),
+    .dirty          (port.dirty),
+    .quiet          (quiet),
+    .related        (port.related),
+    .slot_used      (slot_used),
+    .slot_instrument(slot_instrument),
+    .rank           (rank)
+);
