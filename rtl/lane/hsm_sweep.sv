@@ -17,7 +17,8 @@ module hsm_sweep
     input logic                 go,
           hsm_sweep_if.sweep    sweep,
           hsm_store_if.matcher  store,
-          hsm_ladder_if.matcher ladder
+          hsm_ladder_if.matcher ladder,
+          hsm_implied_if.sweep  implied
 );
 
   // ==========================================================================
@@ -33,19 +34,17 @@ module hsm_sweep
     S_REFRESH_NEXT,
     S_SETTLE,
     S_LEVEL_END,
-    S_FOK_ROW,
-    S_FOK_RANGE,
-    S_FOK_SCAN,
-    S_FOK_LEVEL,
-    S_FOK_LEVEL_DATA,
-    S_FOK_RECORD,
-    S_FOK_WALK,
-    S_FOK_CHECK,
-    S_FOK_FIND,
-    S_FOK_RESULT,
-    S_FOK_PASS,
+    S_FOK,
+    S_IMPLIED,
     S_DONE
   } state_e;
+
+  // Where the real sweep goes on after implied fills
+  typedef enum logic [1:0] {
+    RESUME_NONE,
+    RESUME_HEAD,
+    RESUME_NEXT
+  } resume_e;
 
   localparam logic [LANE_W-1:0] LANE_ID = LANE_W'(LANE);
 
@@ -57,7 +56,6 @@ module hsm_sweep
 
   logic [QTY_W-1:0] remaining, remaining_n;
   logic stop, stop_n;
-  logic refused, refused_n;
   logic [LEVEL_W-1:0] cur_level, cur_level_n;
   logic [PRICE_W-1:0] cur_price;
   level_t level, level_n;
@@ -79,6 +77,9 @@ module hsm_sweep
   logic [LEVEL_W-1:0] next_level, next_level_n;
   logic [SLOT_W-1:0] refresh_tail, refresh_tail_n;
   logic [SLOT_W-1:0] refresh_next, refresh_next_n;
+  logic implied_next, implied_next_n;
+  logic head_first, head_first_n;
+  resume_e resume, resume_n;
 
   // ==========================================================================
   // Helpers
@@ -99,12 +100,16 @@ module hsm_sweep
 
 
   assign opp_side = !sweep.side;
+
+  // A level strictly better for the aggressor than another
+  function automatic logic better(logic aggressor_side, logic [LEVEL_W-1:0] a,
+                                  logic [LEVEL_W-1:0] b);
+    return (aggressor_side == SIDE_BUY) ? (a < b) : (a > b);
+  endfunction
+
   assign rd = store.read_record;
   assign lv = ladder.read_entry;
 
-  // The book mux takes the head slot straight from the level data, so the
-  // late RAM word meets only its last mux
-  assign sweep.head_read = state inside {S_LEVEL_DATA, S_FOK_LEVEL_DATA};
   assign same_firm = (sweep.stp != STP_NONE) && rec_same_firm;
   // Decisions on a fill take one compare each, the subtractions run beside them
   assign take_all = rec_take_all;
@@ -119,61 +124,120 @@ module hsm_sweep
   assign fill_open = take_all ? rec_hidden : rec.open - remaining;
   assign resting_id = '{transient: 1'b0, lane: LANE_ID, slot: cur_slot, gen: rec.gen};
 
-  // FOK pre-check
-  logic start_load;
-  logic [3:0] pick_valid;
-  logic [LEVEL_W-1:0] pick_level[4];
-  logic fok_scan_step;
-  logic fok_level_end;
-  logic fok_stage_empty;
-  logic fok_covered;
-  logic fok_cover_met;
-  logic fok_sum_met;
-  logic fok_same_firm;
+  // Requests of the real sweep, which the hand-off passes to the book ports
+  // unless the implied engine owns them
+  hsm_store_if real_store ();
+  hsm_ladder_if real_ladder ();
 
-  hsm_sweep_fok u_fok (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start_load  (start_load),
-      .idle        (state == S_IDLE),
-      .row_read    (state == S_FOK_ROW),
-      .range_load  (state == S_FOK_RANGE),
-      .scan        (state == S_FOK_SCAN),
-      .scan_step   (fok_scan_step),
-      .level_start (state == S_FOK_LEVEL),
-      .walk        (state == S_FOK_WALK),
-      .check       (state == S_FOK_CHECK),
-      .level_end   (fok_level_end),
-      .side        (sweep.side),
-      .first_level (sweep.first_level),
-      .limit       (sweep.limit),
-      .row_bits    (ladder.row_bits),
-      .quad_entries(ladder.quad_entries),
-      .stp         (sweep.stp),
-      .firm        (sweep.firm),
-      .rec_firm    (rec.firm),
-      .rec_open    (rec.open),
-      .rec_visible (rec.visible),
-      .remaining   (remaining),
-      .pick_valid  (pick_valid),
-      .pick_level  (pick_level),
-      .stage_empty (fok_stage_empty),
-      .covered     (fok_covered),
-      .cover_met   (fok_cover_met),
-      .sum_met     (fok_sum_met),
-      .same_firm   (fok_same_firm)
+  // ==========================================================================
+  // FOK pre-check
+  // ==========================================================================
+
+  logic               start_load;
+  logic               fok_level_read;
+  logic [LEVEL_W-1:0] fok_read_level;
+  logic               fok_row_read;
+  logic               fok_record_read;
+  logic [ SLOT_W-1:0] fok_read_slot;
+  logic               fok_level_data;
+  logic               fok_record_load;
+  logic               fok_slot_next;
+  logic               fok_level_next;
+  logic               fok_pass;
+  logic               fok_refuse;
+
+  hsm_sweep_fok_check u_fok_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start_load (start_load),
+      .idle       (state == S_IDLE),
+      .done       (state == S_DONE),
+      .cur_level  (cur_level),
+      .cur_slot   (cur_slot),
+      .rec        (rec),
+      .remaining  (remaining),
+      .level_read (fok_level_read),
+      .read_level (fok_read_level),
+      .row_read   (fok_row_read),
+      .record_read(fok_record_read),
+      .read_slot  (fok_read_slot),
+      .level_data (fok_level_data),
+      .record_load(fok_record_load),
+      .slot_next  (fok_slot_next),
+      .level_next (fok_level_next),
+      .pass       (fok_pass),
+      .refuse     (fok_refuse),
+      .sweep      (sweep),
+      .ladder     (ladder),
+      .requests   (real_ladder)
+  );
+
+  // ==========================================================================
+  // Implied fills
+  // ==========================================================================
+
+  logic                 implied_ahead;
+  logic                 implied_done;
+  logic                 implied_remaining_load;
+  logic   [  QTY_W-1:0] implied_remaining;
+  logic                 implied_stop;
+  logic                 implied_emit;
+  event_t               implied_evt;
+  logic                 implied_head;
+  logic                 implied_start;
+  logic                 bound_valid;
+  logic   [LEVEL_W-1:0] bound_level;
+
+  // The book mux takes the head slot straight from the level data, so the
+  // late RAM word meets only its last mux
+  assign sweep.head_read = (state == S_LEVEL_DATA) || fok_level_data ||
+      ((state == S_IMPLIED) && implied_head);
+
+  // The next real level bounds the implied run: held when the first level
+  // waits, or the level that the last row search found
+  assign bound_valid = (resume == RESUME_HEAD) || ((resume == RESUME_NEXT) && next_reach);
+  assign bound_level = (resume == RESUME_HEAD) ? cur_level : next_level;
+
+  hsm_sweep_hand_off #(
+      .LANE(LANE)
+  ) u_hand_off (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .go            (go),
+      .arm           (start_load),
+      .start         (implied_start),
+      .owned         (state == S_IMPLIED),
+      .remaining     (remaining),
+      .bound_valid   (bound_valid),
+      .bound_level   (bound_level),
+      .cur_level     (cur_level),
+      .cur_slot      (cur_slot),
+      .level         (level),
+      .rec_gen       (rec.gen),
+      .ahead         (implied_ahead),
+      .done          (implied_done),
+      .remaining_load(implied_remaining_load),
+      .remaining_next(implied_remaining),
+      .stop_set      (implied_stop),
+      .emit          (implied_emit),
+      .evt           (implied_evt),
+      .head_read     (implied_head),
+      .sweep         (sweep),
+      .implied       (implied),
+      .real_store    (real_store),
+      .real_ladder   (real_ladder),
+      .store         (store),
+      .ladder        (ladder)
   );
 
   // Result, shown live in S_DONE and held after it, because the working
   // registers reload while the sweep waits for a start
   logic [QTY_W-1:0] result_remaining;
   logic             result_stopped;
-  logic             result_refused;
 
   assign sweep.done = state == S_DONE;
   assign sweep.remaining = sweep.done ? remaining : result_remaining;
   assign sweep.stopped = sweep.done ? stop : result_stopped;
-  assign sweep.refused = sweep.done ? refused : result_refused;
 
 
   // ==========================================================================
@@ -181,84 +245,51 @@ module hsm_sweep
   // ==========================================================================
 
   always_comb begin
-    state_n                 = state;
-    remaining_n             = remaining;
-    stop_n                  = stop;
-    refused_n               = refused;
-    cur_level_n             = cur_level;
-    level_n                 = level;
-    level_changed_n         = level_changed;
-    level_empty_n           = level_empty;
-    rec_n                   = rec;
-    rec_whole_n             = rec_whole;
-    rec_same_firm_n         = rec_same_firm;
-    rec_tail_n              = rec_tail;
-    rec_take_all_n          = rec_take_all;
-    rec_last_fill_n         = rec_last_fill;
-    rec_hidden_n            = rec_hidden;
-    refresh_add_n           = refresh_add;
-    cur_slot_n              = cur_slot;
-    refresh_tail_n          = refresh_tail;
-    next_found_n            = next_found;
-    next_reach_n            = next_reach;
-    next_level_n            = next_level;
-    refresh_next_n          = refresh_next;
-    fok_scan_step           = 1'b0;
-    fok_level_end           = 1'b0;
+    state_n                      = state;
+    remaining_n                  = remaining;
+    stop_n                       = stop;
+    cur_level_n                  = cur_level;
+    level_n                      = level;
+    level_changed_n              = level_changed;
+    level_empty_n                = level_empty;
+    rec_n                        = rec;
+    rec_whole_n                  = rec_whole;
+    rec_same_firm_n              = rec_same_firm;
+    rec_tail_n                   = rec_tail;
+    rec_take_all_n               = rec_take_all;
+    rec_last_fill_n              = rec_last_fill;
+    rec_hidden_n                 = rec_hidden;
+    refresh_add_n                = refresh_add;
+    cur_slot_n                   = cur_slot;
+    refresh_tail_n               = refresh_tail;
+    next_found_n                 = next_found;
+    next_reach_n                 = next_reach;
+    next_level_n                 = next_level;
+    refresh_next_n               = refresh_next;
+    implied_next_n               = implied_next;
+    head_first_n                 = head_first;
+    resume_n                     = resume;
+    implied_start                = 1'b0;
 
-    sweep.emit              = 1'b0;
-    sweep.evt               = '0;
+    sweep.emit                   = 1'b0;
+    sweep.evt                    = '0;
 
-    store.read              = 1'b0;
-    store.read_slot         = cur_slot;
-    store.flag_read         = 1'b0;
-    store.flag_slot         = cur_slot;
-    store.write             = 1'b0;
-    store.write_slot        = cur_slot;
-    store.write_mask        = SLICE_ALL;
-    store.write_record      = rec;
-    store.valid_set         = 1'b0;
-    store.valid_set_slot    = cur_slot;
-    store.valid_clear       = 1'b0;
-    store.valid_clear_slot  = cur_slot;
-    store.alloc_take        = 1'b0;
-    store.free_push         = 1'b0;
-    store.free_entry        = '{slot: cur_slot, gen: rec.gen + 1'b1};
-    store.transient_take    = 1'b0;
-    store.scan_read         = 1'b0;
-    store.scan_row          = '0;
+    real_store.read              = fok_record_read;
+    real_store.read_slot         = fok_read_slot;
+    real_store.write             = 1'b0;
+    real_store.write_slot        = cur_slot;
+    real_store.write_mask        = SLICE_ALL;
+    real_store.write_record      = rec;
+    real_store.valid_clear       = 1'b0;
+    real_store.free_push         = 1'b0;
 
-    ladder.read             = 1'b0;
-    ladder.read_occupied    = 1'b0;
-    ladder.read_instr       = sweep.instr;
-    ladder.read_side        = opp_side;
-    ladder.read_level       = cur_level;
-    ladder.write            = 1'b0;
-    ladder.write_instr      = sweep.instr;
-    ladder.write_side       = opp_side;
-    ladder.write_level      = cur_level;
-    ladder.write_entry      = level;
-    ladder.quad_read        = 1'b0;
-    ladder.quad_mask        = '0;
-    ladder.quad_instr       = sweep.instr;
-    ladder.quad_side        = opp_side;
-    ladder.quad_level       = '{default: '0};
-    ladder.row_read         = 1'b0;
-    ladder.row_instr        = sweep.instr;
-    ladder.row_side         = opp_side;
-    ladder.row_level        = cur_level;
-    ladder.bit_write        = 1'b0;
-    ladder.bit_value        = 1'b0;
-    ladder.bit_instr        = sweep.instr;
-    ladder.bit_side         = opp_side;
-    ladder.bit_level        = cur_level;
-    ladder.best_instr       = sweep.instr;
-    ladder.best_write       = 1'b0;
-    ladder.best_write_instr = sweep.instr;
-    ladder.best_write_side  = opp_side;
-    ladder.best_write_value = '{ladder.row_found, ladder.row_found_level};
-    ladder.table_read       = 1'b0;
-    ladder.table_instr      = sweep.instr;
+    real_ladder.read             = fok_level_read;
+    real_ladder.read_level       = fok_read_level;
+    real_ladder.write            = 1'b0;
+    real_ladder.row_read         = fok_row_read;
+    real_ladder.bit_write        = 1'b0;
+    real_ladder.best_write       = 1'b0;
+    real_ladder.best_write_value = '{ladder.row_found, ladder.row_found_level};
 
     case (state)
 
@@ -268,18 +299,20 @@ module hsm_sweep
       S_IDLE: begin
         remaining_n     = sweep.quantity;
         stop_n          = 1'b0;
-        refused_n       = 1'b0;
         cur_level_n     = sweep.first_level;
         level_changed_n = 1'b0;
         level_empty_n   = 1'b0;
         refresh_add_n   = '0;
+        head_first_n    = 1'b1;
+        resume_n        = RESUME_NONE;
         if (sweep.start) begin
-          if (!sweep.fok) begin
+          if (!sweep.fok && !sweep.real_cross) begin
+            implied_start = 1'b1;
+            state_n       = S_IMPLIED;
+          end else if (!sweep.fok) begin
             state_n = S_LEVEL_DATA;
-          end else if (sweep.stp == STP_NONE) begin
-            state_n = S_FOK_ROW;
           end else begin
-            state_n = S_FOK_LEVEL;
+            state_n = S_FOK;
           end
         end
       end
@@ -288,70 +321,82 @@ module hsm_sweep
       // Fills at one level
       // ----------------------------------------------------------------------
 
+      // Implied liquidity strictly better than the first level goes first.
+      // The head read goes out all the same, so that its enable waits for
+      // no candidate compare.
       S_LEVEL_DATA: begin
-        level_n    = lv;
-        store.read = 1'b1;
-        cur_slot_n = lv.head;
-        state_n    = S_RECORD;
+        level_n         = lv;
+        real_store.read = 1'b1;
+        cur_slot_n      = lv.head;
+        head_first_n    = 1'b0;
+        if (head_first && implied_ahead && better(sweep.side, implied.cand_level, cur_level)) begin
+          implied_start = 1'b1;
+          resume_n      = RESUME_HEAD;
+          state_n       = S_IMPLIED;
+        end else begin
+          state_n = S_RECORD;
+        end
       end
 
       S_RECORD: begin
-        rec_n           = rd;
-        rec_whole_n     = rd.visible == rd.open;
-        rec_hidden_n    = rd.open - rd.visible;
+        rec_n                = rd;
+        rec_whole_n          = rd.visible == rd.open;
+        rec_hidden_n         = rd.open - rd.visible;
         // The fill decisions are taken here from the RAM data into flops
-        rec_same_firm_n = rd.firm == sweep.firm;
-        rec_tail_n      = rd.next == cur_slot;
-        rec_take_all_n  = remaining >= rd.visible;
-        rec_last_fill_n = remaining == rd.visible;
-        state_n         = S_FILL;
+        rec_same_firm_n      = rd.firm == sweep.firm;
+        rec_tail_n           = rd.next == cur_slot;
+        rec_take_all_n       = remaining >= rd.visible;
+        rec_last_fill_n      = remaining == rd.visible;
+        state_n              = S_FILL;
         // The row is read with every record, so the next level comes from a
         // flop when the level empties. The tail compare on the RAM word
         // would come too late for the enable of the row registers.
-        ladder.row_read = 1'b1;
+        real_ladder.row_read = 1'b1;
       end
 
       S_FILL: begin
         next_found_n = ladder.row_found;
         next_level_n = ladder.row_found_level;
         next_reach_n = ladder.row_found && reaches(sweep.side, sweep.limit, ladder.row_found_level);
+        implied_next_n = implied_ahead &&
+            (!next_reach_n || better(sweep.side, implied.cand_level, ladder.row_found_level));
         if (go) begin
           if (same_firm && (sweep.stp == STP_AGGRESSOR)) begin
             stop_n  = 1'b1;
             state_n = S_LEVEL_END;
           end else if (same_firm) begin
             // Self-trade, resting order cancelled
-            sweep.emit           = 1'b1;
-            sweep.evt.kind       = EVT_CANCELLED;
-            sweep.evt.reason     = CXL_STP_RESTING;
-            sweep.evt.side       = opp_side;
-            sweep.evt.instrument = sweep.instrument;
-            sweep.evt.session    = rec.session;
-            sweep.evt.order_id   = resting_id;
-            sweep.evt.quantity   = TOTAL_W'(rec.open);
-            level_n.visible      = level.visible - TOTAL_W'(rec.visible);
-            level_n.hidden       = level.hidden - TOTAL_W'(rec_hidden);
-            level_changed_n      = 1'b1;
-            store.valid_clear    = 1'b1;
-            store.free_push      = 1'b1;
-            stop_n               = sweep.stp == STP_BOTH;
+            sweep.emit             = 1'b1;
+            sweep.evt.kind         = EVT_CANCELLED;
+            sweep.evt.reason       = CXL_STP_RESTING;
+            sweep.evt.side         = opp_side;
+            sweep.evt.instrument   = sweep.instrument;
+            sweep.evt.session      = rec.session;
+            sweep.evt.order_id     = resting_id;
+            sweep.evt.quantity     = TOTAL_W'(rec.open);
+            level_n.visible        = level.visible - TOTAL_W'(rec.visible);
+            level_n.hidden         = level.hidden - TOTAL_W'(rec_hidden);
+            level_changed_n        = 1'b1;
+            real_store.valid_clear = 1'b1;
+            real_store.free_push   = 1'b1;
+            stop_n                 = sweep.stp == STP_BOTH;
             if (rec_tail) begin
               level_empty_n = 1'b1;
               state_n       = S_LEVEL_END;
             end else begin
-              level_n.head            = rec.next;
-              store.write             = 1'b1;
-              store.write_slot        = rec.next;
-              store.write_mask        = SLICE_PREV;
-              store.write_record      = '0;
-              store.write_record.prev = rec.next;
+              level_n.head                 = rec.next;
+              real_store.write             = 1'b1;
+              real_store.write_slot        = rec.next;
+              real_store.write_mask        = SLICE_PREV;
+              real_store.write_record      = '0;
+              real_store.write_record.prev = rec.next;
               if (sweep.stp == STP_BOTH) begin
                 state_n = S_LEVEL_END;
               end else begin
-                store.read      = 1'b1;
-                store.read_slot = rec.next;
-                cur_slot_n      = rec.next;
-                state_n         = S_RECORD;
+                real_store.read      = 1'b1;
+                real_store.read_slot = rec.next;
+                cur_slot_n           = rec.next;
+                state_n              = S_RECORD;
               end
             end
           end else begin
@@ -373,46 +418,46 @@ module hsm_sweep
             level_n.visible           = take_all ? visible_less_order : visible_less_rest;
             level_changed_n           = 1'b1;
             if (take_all && rec_whole) begin
-              store.valid_clear = 1'b1;
-              store.free_push   = 1'b1;
+              real_store.valid_clear = 1'b1;
+              real_store.free_push   = 1'b1;
               if (rec_tail) begin
                 level_empty_n = 1'b1;
                 state_n       = S_LEVEL_END;
               end else begin
-                level_n.head            = rec.next;
-                store.write             = 1'b1;
-                store.write_slot        = rec.next;
-                store.write_mask        = SLICE_PREV;
-                store.write_record      = '0;
-                store.write_record.prev = rec.next;
+                level_n.head                 = rec.next;
+                real_store.write             = 1'b1;
+                real_store.write_slot        = rec.next;
+                real_store.write_mask        = SLICE_PREV;
+                real_store.write_record      = '0;
+                real_store.write_record.prev = rec.next;
                 if (last_fill) begin
                   state_n = S_LEVEL_END;
                 end else begin
-                  store.read      = 1'b1;
-                  store.read_slot = rec.next;
-                  cur_slot_n      = rec.next;
-                  state_n         = S_RECORD;
+                  real_store.read      = 1'b1;
+                  real_store.read_slot = rec.next;
+                  cur_slot_n           = rec.next;
+                  state_n              = S_RECORD;
                 end
               end
             end else if (take_all) begin
               // Iceberg refresh at the back of the level
               refresh_add_n = rec_refresh;
-              store.write = 1'b1;
-              store.write_record = rec;
-              store.write_record.open = rec_hidden;
-              store.write_record.visible = rec_refresh;
+              real_store.write = 1'b1;
+              real_store.write_record = rec;
+              real_store.write_record.open = rec_hidden;
+              real_store.write_record.visible = rec_refresh;
               if (rec_tail) begin
-                store.write_mask = SLICE_QTY;
+                real_store.write_mask = SLICE_QTY;
                 if (last_fill) begin
                   state_n = S_SETTLE;
                 end else begin
-                  store.read = 1'b1;
+                  real_store.read = 1'b1;
                   state_n    = S_RECORD;
                 end
               end else begin
-                store.write_mask = SLICE_QTY | SLICE_PREV | SLICE_NEXT;
-                store.write_record.prev = level.tail;
-                store.write_record.next = cur_slot;
+                real_store.write_mask = SLICE_QTY | SLICE_PREV | SLICE_NEXT;
+                real_store.write_record.prev = level.tail;
+                real_store.write_record.next = cur_slot;
                 level_n.head = rec.next;
                 level_n.tail = cur_slot;
                 refresh_tail_n = level.tail;
@@ -420,12 +465,12 @@ module hsm_sweep
                 state_n = S_REFRESH_TAIL;
               end
             end else begin
-              store.write                = 1'b1;
-              store.write_mask           = SLICE_QTY;
-              store.write_record         = rec;
-              store.write_record.open    = fill_open;
-              store.write_record.visible = rec.visible - remaining;
-              state_n                    = S_LEVEL_END;
+              real_store.write                = 1'b1;
+              real_store.write_mask           = SLICE_QTY;
+              real_store.write_record         = rec;
+              real_store.write_record.open    = fill_open;
+              real_store.write_record.visible = rec.visible - remaining;
+              state_n                         = S_LEVEL_END;
             end
           end
         end
@@ -437,29 +482,29 @@ module hsm_sweep
 
       S_REFRESH_TAIL: begin
         if (go) begin
-          store.write             = 1'b1;
-          store.write_slot        = refresh_tail;
-          store.write_mask        = SLICE_NEXT;
-          store.write_record      = rec;
-          store.write_record.next = cur_slot;
-          state_n                 = S_REFRESH_NEXT;
+          real_store.write             = 1'b1;
+          real_store.write_slot        = refresh_tail;
+          real_store.write_mask        = SLICE_NEXT;
+          real_store.write_record      = rec;
+          real_store.write_record.next = cur_slot;
+          state_n                      = S_REFRESH_NEXT;
         end
       end
 
       S_REFRESH_NEXT: begin
         if (go) begin
-          store.write             = 1'b1;
-          store.write_slot        = refresh_next;
-          store.write_mask        = SLICE_PREV;
-          store.write_record      = '0;
-          store.write_record.prev = refresh_next;
+          real_store.write             = 1'b1;
+          real_store.write_slot        = refresh_next;
+          real_store.write_mask        = SLICE_PREV;
+          real_store.write_record      = '0;
+          real_store.write_record.prev = refresh_next;
           if (remaining == '0) begin
             state_n = S_LEVEL_END;
           end else begin
-            store.read      = 1'b1;
-            store.read_slot = refresh_next;
-            cur_slot_n      = refresh_next;
-            state_n         = S_RECORD;
+            real_store.read      = 1'b1;
+            real_store.read_slot = refresh_next;
+            cur_slot_n           = refresh_next;
+            state_n              = S_RECORD;
           end
         end
       end
@@ -476,22 +521,28 @@ module hsm_sweep
                                     level_empty ? '0 : level.visible);
           end
           if (level_empty) begin
-            ladder.bit_write        = 1'b1;
-            ladder.best_write       = 1'b1;
-            ladder.best_write_value = '{next_found, next_level};
-            if ((remaining != '0) && !stop && next_reach) begin
-              cur_level_n       = next_level;
-              ladder.read       = 1'b1;
-              ladder.read_level = next_level;
-              level_changed_n   = 1'b0;
-              level_empty_n     = 1'b0;
-              state_n           = S_LEVEL_DATA;
+            real_ladder.bit_write        = 1'b1;
+            real_ladder.best_write       = 1'b1;
+            real_ladder.best_write_value = '{next_found, next_level};
+            if ((remaining != '0) && !stop && implied_next) begin
+              implied_start   = 1'b1;
+              resume_n        = RESUME_NEXT;
+              level_changed_n = 1'b0;
+              level_empty_n   = 1'b0;
+              state_n         = S_IMPLIED;
+            end else if ((remaining != '0) && !stop && next_reach) begin
+              cur_level_n            = next_level;
+              real_ladder.read       = 1'b1;
+              real_ladder.read_level = next_level;
+              level_changed_n        = 1'b0;
+              level_empty_n          = 1'b0;
+              state_n                = S_LEVEL_DATA;
             end else begin
               state_n = S_DONE;
             end
           end else begin
             if (level_changed) begin
-              ladder.write = 1'b1;
+              real_ladder.write = 1'b1;
             end
             state_n = S_DONE;
           end
@@ -502,105 +553,60 @@ module hsm_sweep
       // FOK pre-check, read only
       // ----------------------------------------------------------------------
 
-      // Without self-trade prevention the level totals decide
-      S_FOK_ROW: begin
-        ladder.row_read = 1'b1;
-        state_n         = S_FOK_RANGE;
-      end
-
-      S_FOK_RANGE: begin
-        state_n = S_FOK_SCAN;
-      end
-
-      S_FOK_SCAN: begin
-        if (fok_covered) begin
-          ladder.read       = 1'b1;
-          ladder.read_level = sweep.first_level;
-          cur_level_n       = sweep.first_level;
-          state_n           = S_LEVEL_DATA;
-        end else if ((pick_valid == '0) && fok_stage_empty) begin
-          refused_n = 1'b1;
-          state_n   = S_DONE;
-        end else begin
-          if (pick_valid != '0) begin
-            ladder.quad_read = 1'b1;
-            ladder.quad_mask = pick_valid;
-            for (int b = 0; b < 4; b++) begin
-              ladder.quad_level[b] = pick_level[b];
-            end
-          end
-          fok_scan_step = 1'b1;
+      // The pre-check drives the reads and loads the level, record and
+      // position registers as it walks
+      S_FOK: begin
+        if (fok_level_data) begin
+          level_n    = lv;
+          cur_slot_n = lv.head;
         end
-      end
-
-      S_FOK_LEVEL: begin
-        ladder.read = 1'b1;
-        state_n     = S_FOK_LEVEL_DATA;
-      end
-
-      S_FOK_LEVEL_DATA: begin
-        level_n    = lv;
-        store.read = 1'b1;
-        cur_slot_n = lv.head;
-        state_n    = S_FOK_RECORD;
-      end
-
-      S_FOK_RECORD: begin
-        rec_n   = rd;
-        state_n = S_FOK_WALK;
-      end
-
-      // Except for cancel-resting the walk ends at the first same-firm
-      // order
-      S_FOK_WALK: begin
-        state_n = S_FOK_CHECK;
-      end
-
-      // The next record is read before the sum is compared, so the read
-      // enable waits for no adder; a pass leaves it unused
-      S_FOK_CHECK: begin
-        if (rec.next != cur_slot) begin
-          store.read      = 1'b1;
-          store.read_slot = rec.next;
+        if (fok_record_load) begin
+          rec_n = rd;
         end
-        if (fok_cover_met) begin
-          state_n = S_FOK_PASS;
-        end else if (fok_same_firm && (sweep.stp != STP_RESTING)) begin
-          refused_n = 1'b1;
-          state_n   = S_DONE;
-        end else if (rec.next == cur_slot) begin
-          fok_level_end = sweep.stp != STP_RESTING;
-          state_n       = S_FOK_FIND;
-        end else begin
+        if (fok_slot_next) begin
           cur_slot_n = rec.next;
-          state_n    = S_FOK_RECORD;
         end
-      end
-
-      S_FOK_FIND: begin
-        ladder.row_read = 1'b1;
-        state_n         = S_FOK_RESULT;
-      end
-
-      S_FOK_RESULT: begin
-        if (fok_sum_met) begin
-          state_n = S_FOK_PASS;
-        end else if (ladder.row_found && reaches(
-                sweep.side, sweep.limit, ladder.row_found_level
-            )) begin
+        if (fok_level_next) begin
           cur_level_n = ladder.row_found_level;
-          state_n     = S_FOK_LEVEL;
-        end else begin
-          refused_n = 1'b1;
-          state_n   = S_DONE;
+        end
+        if (fok_pass) begin
+          cur_level_n = sweep.first_level;
+          state_n     = S_LEVEL_DATA;
+        end else if (fok_refuse) begin
+          state_n = S_DONE;
         end
       end
 
-      S_FOK_PASS: begin
-        ladder.read       = 1'b1;
-        ladder.read_level = sweep.first_level;
-        cur_level_n       = sweep.first_level;
-        state_n           = S_LEVEL_DATA;
+      // ----------------------------------------------------------------------
+      // Implied fills, then back to the real level that bounds them
+      // ----------------------------------------------------------------------
+
+      S_IMPLIED: begin
+        sweep.emit = implied_emit;
+        sweep.evt  = implied_evt;
+        if (implied_remaining_load) begin
+          remaining_n = implied_remaining;
+        end
+        if (implied_stop) begin
+          stop_n = 1'b1;
+        end
+        if (implied_done && go) begin
+          if ((remaining == '0) || stop) begin
+            state_n = S_DONE;
+          end else if (resume == RESUME_HEAD) begin
+            real_store.read      = 1'b1;
+            real_store.read_slot = level.head;
+            cur_slot_n           = level.head;
+            state_n              = S_RECORD;
+          end else if ((resume == RESUME_NEXT) && next_reach) begin
+            cur_level_n            = next_level;
+            real_ladder.read       = 1'b1;
+            real_ladder.read_level = next_level;
+            state_n                = S_LEVEL_DATA;
+          end else begin
+            state_n = S_DONE;
+          end
+        end
       end
 
       S_DONE: begin
@@ -637,20 +643,15 @@ module hsm_sweep
   assign start_load = (state == S_IDLE) && sweep.arm;
 
   always_ff @(posedge clk) begin
-    if (start_load || (state == S_FILL)) begin
+    if (start_load || (state == S_FILL) || implied_remaining_load || implied_stop) begin
       remaining <= remaining_n;
       stop      <= stop_n;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (start_load || (state inside {S_FOK_SCAN, S_FOK_CHECK, S_FOK_RESULT})) begin
-      refused <= refused_n;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start_load || (state inside {S_LEVEL_END, S_FOK_SCAN, S_FOK_RESULT, S_FOK_PASS})) begin
+    if (start_load || (state inside {S_LEVEL_END, S_FOK}) ||
+        ((state == S_IMPLIED) && implied_done)) begin
       cur_level <= cur_level_n;
     end
   end
@@ -663,7 +664,7 @@ module hsm_sweep
   end
 
   always_ff @(posedge clk) begin
-    if ((state inside {S_LEVEL_DATA, S_FILL, S_FOK_LEVEL_DATA}) || refresh_due) begin
+    if ((state inside {S_LEVEL_DATA, S_FILL}) || fok_level_data || refresh_due) begin
       level <= level_n;
     end
   end
@@ -684,7 +685,16 @@ module hsm_sweep
     if (state == S_DONE) begin
       result_remaining <= remaining;
       result_stopped   <= stop;
-      result_refused   <= refused;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_first <= 1'b0;
+      resume     <= RESUME_NONE;
+    end else if (start_load || (state inside {S_LEVEL_DATA, S_LEVEL_END})) begin
+      head_first <= head_first_n;
+      resume     <= resume_n;
     end
   end
 
@@ -698,7 +708,7 @@ module hsm_sweep
 
   // Head record and the fill decisions taken from it
   always_ff @(posedge clk) begin
-    if (state inside {S_RECORD, S_FOK_RECORD}) begin
+    if ((state == S_RECORD) || fok_record_load) begin
       rec <= rec_n;
     end
   end
@@ -715,7 +725,8 @@ module hsm_sweep
   end
 
   always_ff @(posedge clk) begin
-    if (state inside {S_LEVEL_DATA, S_FILL, S_REFRESH_NEXT, S_FOK_LEVEL_DATA, S_FOK_CHECK}) begin
+    if ((state inside {S_LEVEL_DATA, S_FILL, S_REFRESH_NEXT, S_FOK}) ||
+        ((state == S_IMPLIED) && implied_done)) begin
       cur_slot <= cur_slot_n;
     end
   end
@@ -725,6 +736,7 @@ module hsm_sweep
       next_found   <= next_found_n;
       next_reach   <= next_reach_n;
       next_level   <= next_level_n;
+      implied_next <= implied_next_n;
       refresh_tail <= refresh_tail_n;
       refresh_next <= refresh_next_n;
     end

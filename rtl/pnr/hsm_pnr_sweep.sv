@@ -16,6 +16,7 @@ module hsm_pnr_sweep
     input  logic                          arm,
     input  logic                          start,
     input  logic                          fok,
+    input  logic                          real_cross,
     input  logic      [LOCAL_INSTR_W-1:0] instr,
     input  logic                          side,
     input  logic      [      LEVEL_W-1:0] limit,
@@ -109,17 +110,26 @@ module hsm_pnr_sweep
     output best_t                                        ladder_best_write_value,
     output logic                                         ladder_table_read,
     output logic        [LOCAL_INSTR_W-1:0]              ladder_table_instr,
-    input  lane_instr_t                                  ladder_table_entry
+    input  lane_instr_t                                  ladder_table_entry,
+
+    // Implied candidate
+    output logic            [LOCAL_INSTR_W-1:0] implied_cand_instr,
+    output logic                                implied_cand_side,
+    input  logic                                implied_cand_valid,
+    input  logic            [      LEVEL_W-1:0] implied_cand_level,
+    input  implied_source_t [              1:0] implied_cand_source
 );
 
   hsm_sweep_if sweep ();
   hsm_store_if store ();
   hsm_ladder_if ladder ();
+  hsm_implied_if implied ();
 
   // Sweep request and results
   assign sweep.arm               = arm;
   assign sweep.start             = start;
   assign sweep.fok               = fok;
+  assign sweep.real_cross        = real_cross;
   assign sweep.instr             = instr;
   assign sweep.side              = side;
   assign sweep.limit             = limit;
@@ -212,6 +222,12 @@ module hsm_pnr_sweep
   assign ladder_table_instr      = ladder.table_instr;
   assign ladder.table_entry      = ladder_table_entry;
 
+  // Implied candidate
+  assign implied_cand_instr      = implied.cand_instr;
+  assign implied_cand_side       = implied.cand_side;
+  assign implied.cand_valid      = implied_cand_valid;
+  assign implied.cand_level      = implied_cand_level;
+
   // Quad reads
   for (genvar q = 0; q < 4; q++) begin : g_quad
     assign store.quad_records[q]  = store_quad_records[q];
@@ -219,15 +235,20 @@ module hsm_pnr_sweep
     assign ladder.quad_entries[q] = ladder_quad_entries[q];
   end
 
+  for (genvar s = 0; s < 2; s++) begin : g_source
+    assign implied.cand_source[s] = implied_cand_source[s];
+  end
+
   hsm_sweep #(
       .LANE(LANE)
   ) u_sweep (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .go    (go),
-      .sweep (sweep),
-      .store (store),
-      .ladder(ladder)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .go     (go),
+      .sweep  (sweep),
+      .store  (store),
+      .ladder (ladder),
+      .implied(implied)
   );
 
 endmodule

@@ -1,0 +1,716 @@
+// ============================================================================
+// hsm_sweep_implied.sv : two-head fill of implied liquidity
+// ============================================================================
+
+module hsm_sweep_implied
+  import hsm_pkg::*;
+  import hsm_lane_pkg::*;
+#(
+    parameter int LANE = 0
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               go,
+    input  logic                               arm,
+    input  logic                               start,
+    input  logic                               owned,
+    input  logic                 [  QTY_W-1:0] remaining,
+    input  logic                               bound_valid,
+    input  logic                 [LEVEL_W-1:0] bound_level,
+    output logic                               ahead,
+    output logic                               done,
+    output logic                               remaining_load,
+    output logic                 [  QTY_W-1:0] remaining_next,
+    output logic                               stop_set,
+    output logic                               emit,
+    output event_t                             evt,
+    output logic                               head_read,
+           hsm_sweep_if.sweep                  sweep,
+           hsm_implied_if.sweep                implied,
+           hsm_store_if.matcher                store,
+           hsm_ladder_if.matcher               ladder
+);
+
+  // ==========================================================================
+  // States
+  // ==========================================================================
+
+  typedef enum logic [3:0] {
+    S_IDLE,
+    S_CHECK,
+    S_FILL,
+    S_SOURCE_A,
+    S_SOURCE_B,
+    S_CANCEL_A,
+    S_CANCEL_B,
+    S_LEVEL_A,
+    S_LEVEL_B,
+    S_FINISH,
+    S_DONE
+  } state_e;
+
+  localparam logic [LANE_W-1:0] LANE_ID = LANE_W'(LANE);
+  localparam int A = 0;
+  localparam int B = 1;
+  localparam int WAIT_W = $clog2(CAND_LATENCY + 1);
+  localparam logic [WAIT_W-1:0] WAIT_LOAD = WAIT_W'(CAND_LATENCY - 1);
+
+  state_e state, state_n;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  // Candidate
+  implied_source_t source[2], source_n[2];
+  logic [LEVEL_W-1:0] implied_level;
+  logic price_due, price_due_n;
+  logic [PRICE_W-1:0] implied_price;
+  logic [PRICE_W-1:0] source_price  [2];
+  logic [ WAIT_W-1:0] cand_wait;
+  logic cancelling, cancelling_n;
+  logic stale, stale_n;
+
+  // Source levels and head records
+  level_t level[2], level_n[2];
+  logic [SLOT_W-1:0] head[2], head_n[2];
+  record_t rec[2], rec_n[2];
+  logic [QTY_W-1:0] hidden[2];
+  logic whole[2];
+  logic tail[2];
+  logic same_firm[2];
+  logic fits[2], fits_n[2];
+  logic a_at_most_b, a_at_most_b_n;
+  logic b_at_most_a, b_at_most_a_n;
+  logic [1:0] level_ok, level_ok_n;
+  logic [1:0] record_ok, record_ok_n;
+  logic [1:0] level_fetch, level_fetch_n;
+  logic [1:0] level_due, level_due_n;
+  logic [1:0] record_due, record_due_n;
+  logic [1:0] emptied, emptied_n;
+
+  // Book updates left over from a fill or cancel
+  logic [1:0] job_tail_set;
+  logic [1:0] job_head_set;
+  logic [1:0] job_link_set;
+  logic [1:0] job_qty_set;
+  logic [1:0] job_free_set;
+  logic [SLOT_W-1:0] old_slot[2];
+  logic [GEN_W-1:0] old_gen[2];
+  logic [SLOT_W-1:0] old_tail[2];
+  logic [QTY_W-1:0] new_open[2];
+  logic [QTY_W-1:0] new_visible[2];
+  logic [QTY_W-1:0] refresh_add[2];
+  logic [1:0] refresh_due, refresh_due_n;
+
+  // Fill event fields
+  logic [QTY_W-1:0] fill_qty;
+  logic [SESSION_W-1:0] fill_session[2];
+  logic [QTY_W-1:0] fill_leaves[2];
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  logic latch;
+  logic [1:0] prefetch;
+  logic ahead_read;
+  logic keep[2];
+  logic fill_step;
+  logic cancel_step[2];
+  logic prep;
+  logic capture_level[2];
+  logic capture_record[2];
+  logic jobs_idle;
+  logic fetching;
+  logic ready;
+  logic stp_hit;
+  logic used[2];
+  logic [QTY_W-1:0] qty;
+  logic [QTY_W-1:0] refresh[2];
+  logic [1:0] level_issue;
+  logic [1:0] record_issue;
+  logic [1:0] best_issue;
+  logic level_write;
+  logic trusted;
+  logic cand_ok;
+  logic current;
+  record_t rd;
+  level_t lv;
+
+  assign rd = store.read_record;
+  assign lv = ladder.read_entry;
+
+  function automatic logic better(logic aggressor_side, logic [LEVEL_W-1:0] a,
+                                  logic [LEVEL_W-1:0] b);
+    return (aggressor_side == SIDE_BUY) ? (a < b) : (a > b);
+  endfunction
+
+  function automatic order_id_t resting_id(logic [SLOT_W-1:0] slot, logic [GEN_W-1:0] gen);
+    return '{transient: 1'b0, lane: LANE_ID, slot: slot, gen: gen};
+  endfunction
+
+  assign trusted = cand_wait == '0;
+  assign implied.cand_instr = sweep.instr;
+  assign implied.cand_side = sweep.side;
+
+  assign ahead = !sweep.fok && trusted && implied.cand_valid && reaches(
+      sweep.side, sweep.limit, implied.cand_level
+  );
+  assign cand_ok = implied.cand_valid && reaches(
+      sweep.side, sweep.limit, implied.cand_level
+  ) && (!bound_valid || better(
+      sweep.side, implied.cand_level, bound_level
+  ));
+  assign done = state == S_DONE;
+
+  assign fetching = state inside {S_CHECK, S_FILL, S_SOURCE_A, S_SOURCE_B, S_CANCEL_A,
+                                  S_CANCEL_B, S_LEVEL_A, S_LEVEL_B};
+  assign ready = (record_ok == 2'b11) && !price_due && jobs_idle;
+  assign stp_hit = (sweep.stp != STP_NONE) && (same_firm[A] || same_firm[B]);
+
+  // The smallest of the two shown parts and the remaining quantity, from
+  // compares taken when the records were captured
+  assign used[A] = fits[A] && a_at_most_b;
+  assign used[B] = fits[B] && b_at_most_a;
+  assign qty = used[A] ? rec[A].visible : used[B] ? rec[B].visible : remaining;
+
+  for (genvar s = 0; s < 2; s++) begin : g_refresh
+    assign refresh[s] = min_qty(rec[s].display, hidden[s]);
+  end
+
+  // Source of the cancel or level step
+  assign current = state inside {S_CANCEL_B, S_LEVEL_B};
+
+  // The level data of a fetched source steers the head read in the book mux
+  assign head_read = fetching && (level_due != '0);
+
+  // ==========================================================================
+  // Book requests
+  // ==========================================================================
+
+  assign level_write = go && (state inside {S_LEVEL_A, S_LEVEL_B});
+
+  hsm_sweep_implied_port u_port (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .go          (go),
+      .fetching    (fetching),
+      .level_fetch (level_fetch),
+      .level_due   (level_due),
+      .level_ok    (level_ok),
+      .record_due  (record_due),
+      .record_ok   (record_ok),
+      .source      (source),
+      .level       (level),
+      .head        (head),
+      .old_slot    (old_slot),
+      .old_gen     (old_gen),
+      .old_tail    (old_tail),
+      .new_open    (new_open),
+      .new_visible (new_visible),
+      .job_tail_set(job_tail_set),
+      .job_head_set(job_head_set),
+      .job_link_set(job_link_set),
+      .job_qty_set (job_qty_set),
+      .job_free_set(job_free_set),
+      .level_write (level_write),
+      .current     (current),
+      .emptied     (emptied),
+      .level_issue (level_issue),
+      .record_issue(record_issue),
+      .best_issue  (best_issue),
+      .jobs_idle   (jobs_idle),
+      .store       (store),
+      .ladder      (ladder)
+  );
+
+  // ==========================================================================
+  // Engine
+  // ==========================================================================
+
+  always_comb begin
+    state_n        = state;
+    price_due_n    = 1'b0;
+    cancelling_n   = cancelling;
+    stale_n        = stale;
+    level_n        = level;
+    head_n         = head;
+    rec_n          = rec;
+    fits_n         = fits;
+    a_at_most_b_n  = a_at_most_b;
+    b_at_most_a_n  = b_at_most_a;
+    level_ok_n     = level_ok;
+    record_ok_n    = record_ok;
+    level_fetch_n  = level_fetch & ~level_issue;
+    level_due_n    = level_issue;
+    record_due_n   = record_issue;
+    emptied_n      = emptied;
+    refresh_due_n  = '0;
+    latch          = 1'b0;
+    prefetch       = '0;
+    ahead_read     = 1'b0;
+    source_n       = source;
+    keep           = '{default: 1'b0};
+    fill_step      = 1'b0;
+    cancel_step    = '{default: 1'b0};
+    prep           = 1'b0;
+    capture_level  = '{default: 1'b0};
+    capture_record = '{default: 1'b0};
+    remaining_load = 1'b0;
+    remaining_next = remaining - qty;
+    stop_set       = 1'b0;
+    emit           = 1'b0;
+    evt            = '0;
+    job_tail_set   = '0;
+    job_head_set   = '0;
+    job_link_set   = '0;
+    job_qty_set    = '0;
+    job_free_set   = '0;
+
+    // ------------------------------------------------------------------------
+    // Captures of the reads of the last cycle
+    // ------------------------------------------------------------------------
+
+    for (int s = 0; s < 2; s++) begin
+      if (level_due[s]) begin
+        capture_level[s] = 1'b1;
+        level_n[s]       = lv;
+        head_n[s]        = lv.head;
+        level_ok_n[s]    = 1'b1;
+      end
+      if (record_due[s]) begin
+        capture_record[s] = 1'b1;
+        rec_n[s]          = rd;
+        record_ok_n[s]    = 1'b1;
+        fits_n[s]         = rd.visible <= remaining;
+      end
+    end
+    if (record_due[A]) begin
+      a_at_most_b_n = rd.visible <= rec[B].visible;
+      b_at_most_a_n = rec[B].visible <= rd.visible;
+    end else if (record_due[B]) begin
+      a_at_most_b_n = rec[A].visible <= rd.visible;
+      b_at_most_a_n = rd.visible <= rec[A].visible;
+    end
+
+    // The new shown part of an iceberg joins its level a cycle after the fill
+    for (int s = 0; s < 2; s++) begin
+      if (refresh_due[s]) begin
+        level_n[s].visible = total_plus(level[s].visible, refresh_add[s]);
+        level_n[s].hidden  = total_minus(level[s].hidden, refresh_add[s]);
+      end
+    end
+
+    // The new best level of an emptied source is read while the candidate
+    // settles. It is kept if the candidate names it.
+    for (int s = 0; s < 2; s++) begin
+      if (best_issue[s] && ladder.row_found) begin
+        prefetch[s]       = 1'b1;
+        source_n[s].level = ladder.row_found_level;
+        level_fetch_n[s]  = 1'b1;
+      end
+    end
+
+    // A new aggressor drops every source kept from the last sweep, because
+    // other commands may have changed those books since
+    if (arm) begin
+      level_ok_n    = '0;
+      record_ok_n   = '0;
+      level_fetch_n = '0;
+    end
+
+    case (state)
+
+      // The candidate of the start cycle may miss the last writes of the
+      // command before, so its sources are only read ahead here and taken
+      // when the check a cycle later names them again
+      S_IDLE, S_DONE: begin
+        if (start) begin
+          stale_n = record_ok != '0;
+          state_n = S_CHECK;
+          if (implied.cand_valid) begin
+            ahead_read = 1'b1;
+            source_n   = implied.cand_source;
+            for (int s = 0; s < 2; s++) begin
+              if (!(level_ok_n[s] && (source[s] == implied.cand_source[s]))) begin
+                level_ok_n[s]    = 1'b0;
+                record_ok_n[s]   = 1'b0;
+                level_due_n[s]   = 1'b0;
+                record_due_n[s]  = 1'b0;
+                level_fetch_n[s] = 1'b1;
+              end
+            end
+          end
+        end else if (state == S_DONE && !owned) begin
+          state_n = S_IDLE;
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Candidate
+      // ----------------------------------------------------------------------
+
+      // A source that stays at the same level keeps its level and head, and
+      // a read under way for it goes on
+      S_CHECK: begin
+        if (trusted && jobs_idle) begin
+          if (cand_ok) begin
+            latch        = 1'b1;
+            price_due_n  = 1'b1;
+            cancelling_n = 1'b0;
+            emptied_n    = '0;
+            source_n     = implied.cand_source;
+            for (int s = 0; s < 2; s++) begin
+              keep[s] = (level_ok[s] || level_fetch[s] || level_due[s]) &&
+                  (source[s].instr == implied.cand_source[s].instr) &&
+                  (source[s].side == implied.cand_source[s].side) &&
+                  (source[s].level == implied.cand_source[s].level);
+              if (!keep[s]) begin
+                level_ok_n[s]    = 1'b0;
+                record_ok_n[s]   = 1'b0;
+                level_due_n[s]   = 1'b0;
+                record_due_n[s]  = 1'b0;
+                level_fetch_n[s] = 1'b1;
+              end
+            end
+            state_n = S_FILL;
+          end else begin
+            state_n = S_FINISH;
+          end
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Fill or self-trade decision on both heads
+      // ----------------------------------------------------------------------
+
+      // Compares of a head kept from an earlier run are taken again, because
+      // real fills changed the remaining quantity since
+      S_FILL: begin
+        if (ready && stale) begin
+          prep          = 1'b1;
+          stale_n       = 1'b0;
+          fits_n[A]     = rec[A].visible <= remaining;
+          fits_n[B]     = rec[B].visible <= remaining;
+          a_at_most_b_n = rec[A].visible <= rec[B].visible;
+          b_at_most_a_n = rec[B].visible <= rec[A].visible;
+        end else if (ready && stp_hit) begin
+          if (sweep.stp == STP_AGGRESSOR) begin
+            stop_set = 1'b1;
+            state_n  = S_FINISH;
+          end else begin
+            cancelling_n = 1'b1;
+            state_n      = same_firm[A] ? S_CANCEL_A : S_CANCEL_B;
+          end
+        end else if (ready && go) begin
+          fill_step      = 1'b1;
+          cancelling_n   = 1'b0;
+          remaining_load = 1'b1;
+          emit           = 1'b1;
+          evt.kind       = EVT_IMPLIED;
+          evt.aggressor  = 1'b1;
+          evt.side       = sweep.side;
+          evt.instrument = sweep.instrument;
+          evt.session    = sweep.session;
+          evt.order_id   = sweep.order_id;
+          evt.quantity   = TOTAL_W'(qty);
+          evt.leaves     = remaining - qty;
+          evt.price      = implied_price;
+          evt.client_id  = sweep.client_id;
+          for (int s = 0; s < 2; s++) begin
+            level_n[s].visible = total_minus(level[s].visible, qty);
+            if (!used[s]) begin
+              rec_n[s].open    = rec[s].open - qty;
+              rec_n[s].visible = rec[s].visible - qty;
+              job_qty_set[s]   = 1'b1;
+            end else if (whole[s] && tail[s]) begin
+              job_free_set[s] = 1'b1;
+              emptied_n[s] = 1'b1;
+              level_ok_n[s] = 1'b0;
+              record_ok_n[s] = 1'b0;
+            end else if (whole[s]) begin
+              job_free_set[s] = 1'b1;
+              job_link_set[s] = 1'b1;
+              head_n[s]       = rec[s].next;
+              level_n[s].head = rec[s].next;
+              record_ok_n[s]  = 1'b0;
+            end else if (tail[s]) begin
+              // Iceberg alone at its level, shown again in place
+              job_qty_set[s]   = 1'b1;
+              refresh_due_n[s] = 1'b1;
+              record_ok_n[s]   = 1'b0;
+            end else begin
+              // Iceberg moved behind the others, three record writes
+              job_tail_set[s]  = 1'b1;
+              job_head_set[s]  = 1'b1;
+              job_link_set[s]  = 1'b1;
+              refresh_due_n[s] = 1'b1;
+              head_n[s]        = rec[s].next;
+              level_n[s].head  = rec[s].next;
+              level_n[s].tail  = head[s];
+              record_ok_n[s]   = 1'b0;
+            end
+          end
+          state_n = S_SOURCE_A;
+        end
+      end
+
+      S_SOURCE_A: begin
+        if (go) begin
+          emit           = 1'b1;
+          evt.kind       = EVT_IMPLIED;
+          evt.side       = source[A].side;
+          evt.instrument = source[A].instrument;
+          evt.session    = fill_session[A];
+          evt.order_id   = resting_id(old_slot[A], old_gen[A]);
+          evt.quantity   = TOTAL_W'(fill_qty);
+          evt.leaves     = fill_leaves[A];
+          evt.price      = source_price[A];
+          state_n        = S_SOURCE_B;
+        end
+      end
+
+      S_SOURCE_B: begin
+        if (go) begin
+          emit           = 1'b1;
+          evt.kind       = EVT_IMPLIED;
+          evt.side       = source[B].side;
+          evt.instrument = source[B].instrument;
+          evt.session    = fill_session[B];
+          evt.order_id   = resting_id(old_slot[B], old_gen[B]);
+          evt.quantity   = TOTAL_W'(fill_qty);
+          evt.leaves     = fill_leaves[B];
+          evt.price      = source_price[B];
+          state_n        = S_LEVEL_A;
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Same-firm heads cancelled, source A first
+      // ----------------------------------------------------------------------
+
+      S_CANCEL_A, S_CANCEL_B: begin
+        if (go) begin
+          cancel_step[current] = 1'b1;
+          emit = 1'b1;
+          evt = order_event(
+            EVT_CANCELLED,
+            CXL_STP_RESTING,
+            source[current].side,
+            source[current].instrument,
+            rec[current].session,
+            resting_id(
+              head[current], rec[current].gen
+            ),
+            rec[current].open,
+            '0
+          );
+          level_n[current].visible = total_minus(level[current].visible, rec[current].visible);
+          level_n[current].hidden = total_minus(level[current].hidden, hidden[current]);
+          job_free_set[current] = 1'b1;
+          record_ok_n[current] = 1'b0;
+          if (tail[current]) begin
+            emptied_n[current]  = 1'b1;
+            level_ok_n[current] = 1'b0;
+          end else begin
+            job_link_set[current] = 1'b1;
+            head_n[current]       = rec[current].next;
+            level_n[current].head = rec[current].next;
+          end
+          state_n = (state == S_CANCEL_A) ? S_LEVEL_A : S_LEVEL_B;
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Level events and level writes
+      // ----------------------------------------------------------------------
+
+      S_LEVEL_A, S_LEVEL_B: begin
+        if (go) begin
+          emit = 1'b1;
+          evt = level_event(
+            source[current].side,
+            source[current].instrument,
+            source_price[current],
+            emptied[current] ? '0 : level[current].visible
+          );
+          if ((state == S_LEVEL_A) && !cancelling) begin
+            state_n = S_LEVEL_B;
+          end else if ((state == S_LEVEL_A) && same_firm[B]) begin
+            state_n = S_CANCEL_B;
+          end else if (cancelling && (sweep.stp == STP_BOTH)) begin
+            stop_set = 1'b1;
+            state_n  = S_FINISH;
+          end else if (remaining == '0) begin
+            state_n = S_FINISH;
+          end else if (emptied != '0) begin
+            state_n = S_CHECK;
+          end else begin
+            state_n = S_FILL;
+          end
+        end
+      end
+
+      // Every left-over write goes out before the real sweep takes the ports
+      S_FINISH: begin
+        if (jobs_idle) begin
+          state_n = S_DONE;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+
+  end
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= S_IDLE;
+    end else if (state != state_n) begin
+      state <= state_n;
+    end
+  end
+
+  // Control flags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      price_due   <= 1'b0;
+      cancelling  <= 1'b0;
+      stale       <= 1'b0;
+      level_ok    <= '0;
+      record_ok   <= '0;
+      level_fetch <= '0;
+      level_due   <= '0;
+      record_due  <= '0;
+      emptied     <= '0;
+      refresh_due <= '0;
+    end else begin
+      if ({price_due, cancelling, stale, emptied, refresh_due} !=
+          {price_due_n, cancelling_n, stale_n, emptied_n, refresh_due_n}) begin
+        {price_due, cancelling, stale, emptied, refresh_due} <= {
+          price_due_n, cancelling_n, stale_n, emptied_n, refresh_due_n
+        };
+      end
+      if ({level_ok, record_ok, level_fetch} != {level_ok_n, record_ok_n, level_fetch_n}) begin
+        {level_ok, record_ok, level_fetch} <= {level_ok_n, record_ok_n, level_fetch_n};
+      end
+      if ({level_due, record_due} != {level_due_n, record_due_n}) begin
+        {level_due, record_due} <= {level_due_n, record_due_n};
+      end
+    end
+  end
+
+  // The candidate is trusted once the last best price written to a source
+  // is CAND_LATENCY cycles old. The trailing stage of the command before
+  // runs a cycle ahead of the start, so no wait is needed at the start.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_wait <= '0;
+    end else if (ladder.best_write) begin
+      cand_wait <= WAIT_LOAD;
+    end else if (cand_wait != '0) begin
+      cand_wait <= cand_wait - 1'b1;
+    end
+  end
+
+  // Candidate and prices
+  always_ff @(posedge clk) begin
+    if (latch) begin
+      implied_level <= implied.cand_level;
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_candidate
+    always_ff @(posedge clk) begin
+      if (latch || ahead_read || prefetch[s]) begin
+        source[s] <= source_n[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (price_due) begin
+      implied_price <= sweep.base + PRICE_W'(implied_level);
+      for (int s = 0; s < 2; s++) begin
+        source_price[s] <= source[s].base + PRICE_W'(source[s].level);
+      end
+    end
+  end
+
+  // Source levels, heads and head records
+  for (genvar s = 0; s < 2; s++) begin : g_source
+    always_ff @(posedge clk) begin
+      if (capture_level[s] || fill_step || cancel_step[s] || refresh_due[s]) begin
+        level[s] <= level_n[s];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (capture_level[s] || fill_step || cancel_step[s]) begin
+        head[s] <= head_n[s];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (capture_record[s] || fill_step) begin
+        rec[s] <= rec_n[s];
+      end
+    end
+
+    // The fill decisions are taken from the RAM word into flops
+    always_ff @(posedge clk) begin
+      if (capture_record[s]) begin
+        hidden[s]    <= rd.open - rd.visible;
+        whole[s]     <= rd.visible == rd.open;
+        tail[s]      <= rd.next == head[s];
+        same_firm[s] <= rd.firm == sweep.firm;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (capture_record[s] || prep) begin
+        fits[s] <= fits_n[s];
+      end
+    end
+
+    // What the left-over writes and the events of the fill need of the
+    // head, which the next head read overwrites
+    always_ff @(posedge clk) begin
+      if (fill_step || cancel_step[s]) begin
+        old_slot[s] <= head[s];
+        old_gen[s]  <= rec[s].gen;
+        old_tail[s] <= level[s].tail;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fill_step) begin
+        new_open[s]     <= used[s] ? hidden[s] : rec[s].open - qty;
+        new_visible[s]  <= used[s] ? refresh[s] : rec[s].visible - qty;
+        refresh_add[s]  <= refresh[s];
+        fill_session[s] <= rec[s].session;
+        fill_leaves[s]  <= rec[s].open - qty;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture_record[A] || capture_record[B] || prep) begin
+      a_at_most_b <= a_at_most_b_n;
+      b_at_most_a <= b_at_most_a_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_step) begin
+      fill_qty <= qty;
+    end
+  end
+
+endmodule
