@@ -51,6 +51,7 @@ module hsm_cancel
   logic find_best, find_best_n;
   logic cross_buy, cross_buy_n;
   logic cross_sell, cross_sell_n;
+  logic implied_buy;
 
   // The check cycle takes the order checks from flops set in the capture
   // cycle, so the level read of an unlink or a kept replace is decided
@@ -190,6 +191,7 @@ module hsm_cancel
     port.move_gen           = rec.gen;
     port.move_best_own      = find_best ? '{ladder.row_found, ladder.row_found_level} : own_best;
     port.move_best_opp      = opp_best;
+    port.look_side          = rec.side;
 
     store.read              = 1'b0;
     store.read_slot         = target.slot;
@@ -251,7 +253,11 @@ module hsm_cancel
       // Order lookup and checks
       // ----------------------------------------------------------------------
 
+      // The implied lookup of a replace asks for the buy side here and for
+      // the sell side in the next cycle, because the side of the order is
+      // known only from its record
       S_ORDER_READ: begin
+        port.look_side = SIDE_BUY;
         target_n = cmd.order_id;
         bad_id_n = cmd.order_id.transient || (32'(cmd.order_id.slot) >= LANE_SLOTS);
         if (!bad_id_n) begin
@@ -269,10 +275,11 @@ module hsm_cancel
         rec_n = rd;
         slot_valid_n = store.read_valid && !bad_id;
         ladder.best_instr = cmd.local_instr;
-        cross_buy_n = ladder.best_sell.valid &&
-            reaches(SIDE_BUY, cmd.level, ladder.best_sell.level);
-        cross_sell_n = ladder.best_buy.valid &&
-            reaches(SIDE_SELL, cmd.level, ladder.best_buy.level);
+        port.look_side = SIDE_SELL;
+        cross_buy_n = implied_buy ||
+            (ladder.best_sell.valid && reaches(SIDE_BUY, cmd.level, ladder.best_sell.level));
+        cross_sell_n = (port.look_valid && reaches(SIDE_SELL, cmd.level, port.look_level)) ||
+            (ladder.best_buy.valid && reaches(SIDE_SELL, cmd.level, ladder.best_buy.level));
         if (mass) begin
           target_n.gen = rd.gen;
         end
@@ -587,6 +594,12 @@ module hsm_cancel
     if (target_load) begin
       target <= target_n;
       bad_id <= bad_id_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == S_ORDER_READ) begin
+      implied_buy <= port.look_valid && reaches(SIDE_BUY, cmd.level, port.look_level);
     end
   end
 

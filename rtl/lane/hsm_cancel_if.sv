@@ -36,6 +36,11 @@ interface hsm_cancel_if;
   best_t                         move_best_own;
   best_t                         move_best_opp;
 
+  // Implied crossing lookup of a replace, on the instrument of the command
+  logic                          look_side;
+  logic                          look_valid;
+  logic      [      LEVEL_W-1:0] look_level;
+
   modport matcher(
       output start_order,
       output start_mass,
@@ -57,7 +62,10 @@ interface hsm_cancel_if;
       input move_instr,
       input move_gen,
       input move_best_own,
-      input move_best_opp
+      input move_best_opp,
+      input look_side,
+      output look_valid,
+      output look_level
   );
 
   modport engine(
@@ -81,7 +89,10 @@ interface hsm_cancel_if;
       output move_instr,
       output move_gen,
       output move_best_own,
-      output move_best_opp
+      output move_best_opp,
+      output look_side,
+      input look_valid,
+      input look_level
   );
 
 endinterface

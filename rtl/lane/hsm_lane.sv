@@ -70,6 +70,7 @@ module hsm_lane
 
   hsm_store_if store ();
   hsm_ladder_if ladder ();
+  hsm_implied_if implied ();
 
   logic                       out_push;
   event_t                     out_evt;
@@ -77,6 +78,7 @@ module hsm_lane
   logic   [  OUT_COUNT_W-1:0] out_count;
   logic                       out_room;
   logic                       quiet;
+  logic                       implied_quiet;
   logic                       forward_best;
   logic   [LOCAL_INSTR_W-1:0] forward_instr;
   logic                       forward_side;
@@ -124,6 +126,20 @@ module hsm_lane
       .forward_value (forward_value)
   );
 
+  // The implied unit watches the ladder port behind the book mux, so it sees
+  // the writes and reads of every engine and of the trailing stage
+  hsm_implied #(
+      .LANE_INSTRUMENTS(LANE_INSTRUMENTS)
+  ) u_implied (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_relation(cmd.cfg_relation),
+      .cfg_rel     (cmd.cfg_rel),
+      .port        (implied),
+      .book        (ladder),
+      .quiet       (implied_quiet)
+  );
+
   hsm_matcher #(
       .LANE      (LANE),
       .LANE_SLOTS(LANE_SLOTS)
@@ -138,6 +154,8 @@ module hsm_lane
       .out_room     (out_room),
       .store        (store),
       .ladder       (ladder),
+      .implied      (implied),
+      .implied_cand (implied),
       .quiet        (quiet),
       .forward_best (forward_best),
       .forward_instr(forward_instr),

@@ -3,7 +3,8 @@
 // ============================================================================
 
 bind hsm_lane hsm_lane_chk #(
-    .LANE_SLOTS(LANE_SLOTS)
+    .LANE_SLOTS (LANE_SLOTS),
+    .OUT_RESERVE(OUT_RESERVE)
 ) u_lane_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -12,6 +13,7 @@ bind hsm_lane hsm_lane_chk #(
     .in_valid(in_valid),
     .in_ready(in_ready),
     .out_push(out_push),
+    .out_room(out_room),
     .out_ready(out_ready),
     .evt_valid(events.valid),
     .evt_ready(events.ready),
@@ -51,7 +53,7 @@ bind hsm_lane hsm_lane_chk #(
     .row_write_meets(ladder.row_read && ladder.bit_write && (u_ladder.bit_row == u_ladder.read_row)),
     .row_write_own_level(ladder.bit_level == ladder.row_level),
     .best_lookup(u_matcher.u_command.looking || u_matcher.u_cancel.rec_load ||
-                 u_matcher.u_uncross.result_valid),
+                 u_matcher.u_uncross.result_valid || u_matcher.u_command.tops_owns),
     .best_writes({
       u_matcher.own_ladder.best_write,
       u_matcher.sweep_ladder.best_write,
@@ -95,7 +97,14 @@ bind hsm_lane hsm_lane_chk #(
     .alloc_gen(store.alloc_entry.gen),
     .free_push(store.free_push),
     .free_slot(store.free_entry.slot),
-    .free_gen(store.free_entry.gen)
+    .free_gen(store.free_entry.gen),
+    .tops_waiting(u_matcher.u_command.tops_state && !u_matcher.u_command.tops_owns),
+    .tops_start(implied.tops_start),
+    .tops_owns(implied.tops_owns),
+    .tops_done(implied.tops_done),
+    .book_settled(u_matcher.book_settled),
+    .book_write(store.write || store.valid_set || store.valid_clear || ladder.write ||
+                ladder.bit_write || ladder.best_write)
 );
 
 bind hsm_uncross hsm_uncross_chk u_uncross_chk (

@@ -5,7 +5,8 @@
 module hsm_lane_chk
   import hsm_pkg::*;
 #(
-    parameter int LANE_SLOTS = 4096
+    parameter int LANE_SLOTS  = 4096,
+    parameter int OUT_RESERVE = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,6 +15,7 @@ module hsm_lane_chk
     input logic in_valid,
     input logic in_ready,
     input logic out_push,
+    input logic out_room,
     input logic out_ready,
     input logic evt_valid,
     input logic evt_ready,
@@ -45,7 +47,13 @@ module hsm_lane_chk
     input logic [GEN_W-1:0] alloc_gen,
     input logic free_push,
     input logic [SLOT_W-1:0] free_slot,
-    input logic [GEN_W-1:0] free_gen
+    input logic [GEN_W-1:0] free_gen,
+    input logic tops_waiting,
+    input logic tops_start,
+    input logic tops_owns,
+    input logic tops_done,
+    input logic book_settled,
+    input logic book_write
 );
 
   a_command_held :
@@ -66,6 +74,25 @@ module hsm_lane_chk
   a_command_pop :
   assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> in_valid)
   else $error("lane command taken while none is shown");
+
+  // Pushes since the last cycle that saw the reserve free, counted without
+  // the pops, so the FIFO cannot overflow whatever the backpressure
+  logic [3:0] burst;
+  logic [3:0] burst_next;
+
+  assign burst_next = (out_room ? 4'd0 : burst) + 4'(out_push);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst <= '0;
+    end else if (burst != burst_next) begin
+      burst <= (burst_next > 4'd8) ? 4'd8 : burst_next;
+    end
+  end
+
+  a_event_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_next <= 4'(OUT_RESERVE))
+  else $error("%0d events pushed since the reserve was last free", burst_next);
 
   a_one_event :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -124,6 +151,24 @@ module hsm_lane_chk
   a_order_checks :
   assert property (@(posedge clk) disable iff (!rst_n) order_check |-> &order_checks_agree)
   else $error("held cancel checks differ from the record (%b)", order_checks_agree);
+
+  // Tops step, read only and alone. A command is taken only in the cycle
+  // that ends it, which writes nothing.
+  a_tops_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) tops_waiting && !post_valid |-> !book_write)
+  else $error("book written while the tops step waits");
+
+  a_tops_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) tops_start |-> book_settled && !post_valid)
+  else $error("tops step started before the book settled");
+
+  a_tops_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n) tops_owns |-> !book_write && !post_valid)
+  else $error("book written during the tops step");
+
+  a_tops_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) tops_owns && !tops_done |-> !in_ready)
+  else $error("command taken during the tops step");
 
   a_cancel_start :
   assert property (@(posedge clk) disable iff (!rst_n) cancel_start |-> cancel_idle || cancel_done)

@@ -9,21 +9,23 @@ module hsm_matcher
     parameter int LANE       = 0,
     parameter int LANE_SLOTS = 4096
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     in_valid,
-    output logic                                     in_ready,
-    input  lane_cmd_t                                in_cmd,
-    output logic                                     out_push,
-    output event_t                                   out_evt,
-    input  logic                                     out_room,
-           hsm_store_if.matcher                      store,
-           hsm_ladder_if.matcher                     ladder,
-    output logic                                     quiet,
-    output logic                                     forward_best,
-    output logic                 [LOCAL_INSTR_W-1:0] forward_instr,
-    output logic                                     forward_side,
-    output best_t                                    forward_value
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      in_valid,
+    output logic                                      in_ready,
+    input  lane_cmd_t                                 in_cmd,
+    output logic                                      out_push,
+    output event_t                                    out_evt,
+    input  logic                                      out_room,
+           hsm_store_if.matcher                       store,
+           hsm_ladder_if.matcher                      ladder,
+           hsm_implied_if.matcher                     implied,
+           hsm_implied_if.sweep                       implied_cand,
+    output logic                                      quiet,
+    output logic                                      forward_best,
+    output logic                  [LOCAL_INSTR_W-1:0] forward_instr,
+    output logic                                      forward_side,
+    output best_t                                     forward_value
 );
 
   // ==========================================================================
@@ -53,6 +55,49 @@ module hsm_matcher
   hsm_ladder_if uncross_ladder ();
 
   assign go = out_room && store.write_room && ladder.write_room;
+
+  // ==========================================================================
+  // Book changes seen by the implied unit
+  // ==========================================================================
+
+  // The implied unit reflects a change of the ladder port CAND_LATENCY
+  // cycles after it, and a level read counts from its data cycle. The book
+  // is settled for the tops step when no change came in that window. The
+  // command engine asks only while it waits with the trailing stage done,
+  // when no engine writes, so the writes of the current cycle are left out
+  // and the late write requests stay off its state logic.
+  localparam int WINDOW = CAND_LATENCY - 1;
+
+  logic              book_settled;
+  logic              book_change;
+  logic              read_seen;
+  logic [WINDOW-1:0] recent_change;
+  logic [WINDOW-1:0] recent_change_n;
+
+  assign book_change = ladder.write || ladder.best_write || read_seen || implied.phase_write;
+
+  always_comb begin
+    recent_change_n[0] = book_change;
+    for (int i = 1; i < WINDOW; i++) begin
+      recent_change_n[i] = recent_change[i-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_seen     <= 1'b0;
+      recent_change <= '0;
+    end else begin
+      if (read_seen != (ladder.read || (ladder.read_occupied && ladder.row_occupied))) begin
+        read_seen <= ladder.read || (ladder.read_occupied && ladder.row_occupied);
+      end
+      if (recent_change != recent_change_n) begin
+        recent_change <= recent_change_n;
+      end
+    end
+  end
+
+  assign book_settled = !read_seen && (recent_change == '0);
 
   // ==========================================================================
   // Trailing stage
@@ -196,6 +241,7 @@ module hsm_matcher
       .in_cmd      (in_cmd),
       .go          (go),
       .post_valid  (post_valid),
+      .book_settled(book_settled),
       .cmd_last    (cmd_last),
       .emit        (emit),
       .emit_evt    (emit_evt),
@@ -210,7 +256,8 @@ module hsm_matcher
       .own_ladder  (own_ladder),
       .sweep       (sweep),
       .cancel      (cancel),
-      .uncross     (uncross)
+      .uncross     (uncross),
+      .implied     (implied)
   );
 
   // ==========================================================================
@@ -239,12 +286,13 @@ module hsm_matcher
   hsm_sweep #(
       .LANE(LANE)
   ) u_sweep (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .go    (go),
-      .sweep (sweep),
-      .store (sweep_store),
-      .ladder(sweep_ladder)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .go     (go),
+      .sweep  (sweep),
+      .store  (sweep_store),
+      .ladder (sweep_ladder),
+      .implied(implied_cand)
   );
 
   hsm_cancel #(

@@ -15,6 +15,7 @@ module hsm_matcher_command
     input  lane_cmd_t             in_cmd,
     input  logic                  go,
     input  logic                  post_valid,
+    input  logic                  book_settled,
     output logic                  cmd_last,
     output logic                  emit,
     output event_t                emit_evt,
@@ -29,7 +30,8 @@ module hsm_matcher_command
            hsm_ladder_if.matcher  own_ladder,
            hsm_sweep_if.matcher   sweep,
            hsm_cancel_if.matcher  cancel,
-           hsm_uncross_if.matcher uncross
+           hsm_uncross_if.matcher uncross,
+           hsm_implied_if.matcher implied
 );
 
 
@@ -47,10 +49,10 @@ module hsm_matcher_command
     S_REMAINDER,
     S_CANCEL,
     S_UNCROSS,
-    S_END_ONLY
+    S_END_ONLY,
+    S_TOPS_WAIT,
+    S_TOPS
   } state_e;
-
-  localparam logic [LANE_W-1:0] LANE_ID = LANE_W'(LANE);
 
   state_e state, state_n;
   lane_cmd_t cmd;
@@ -60,104 +62,99 @@ module hsm_matcher_command
   // Aggressor
   // ==========================================================================
 
-  // Aggressor of an add or a moved replace
-  order_id_t agg_id, agg_id_n;
-  logic [SESSION_W-1:0] agg_session, agg_session_n;
-  logic [FIRM_W-1:0] agg_firm, agg_firm_n;
-  logic agg_side, agg_side_n;
-  logic [LEVEL_W-1:0] agg_level, agg_level_n;
-  logic [QTY_W-1:0] agg_display, agg_display_n;
-  logic [CLIENT_ID_W-1:0] agg_client, agg_client_n;
-  logic [1:0] agg_tif, agg_tif_n;
-  logic [1:0] agg_stp, agg_stp_n;
-  logic agg_post_only, agg_post_only_n;
-  logic agg_match, agg_match_n;
-  logic [LOCAL_INSTR_W-1:0] agg_instr, agg_instr_n;
-  logic [INSTR_W-1:0] instrument, instrument_n;
-  logic [PRICE_W-1:0] base, base_n;
-  logic has_slot, has_slot_n;
-  logic [SLOT_W-1:0] agg_slot, agg_slot_n;
-  logic [GEN_W-1:0] agg_gen, agg_gen_n;
-  logic [QTY_W-1:0] remaining, remaining_n;
-  logic replace_mode, replace_mode_n;
-  logic stop, stop_n;
-  best_t best_own, best_own_n;
-  best_t best_opp, best_opp_n;
-  logic crosses, crosses_n;
-
-  // Load enables of the aggressor registers
-  logic agg_load;
-  logic slot_load;
-  logic remaining_load;
-
-  // ==========================================================================
-  // Rest values
-  // ==========================================================================
-
+  // Aggressor of an add or a moved replace, held in its own unit
+  order_id_t agg_id;
+  order_id_t new_id;
+  logic [SESSION_W-1:0] agg_session;
+  logic agg_side;
+  logic [LEVEL_W-1:0] agg_level;
+  logic [CLIENT_ID_W-1:0] agg_client;
+  logic [1:0] agg_tif;
+  logic agg_post_only;
+  logic agg_match;
+  logic [LOCAL_INSTR_W-1:0] agg_instr;
+  logic [INSTR_W-1:0] instrument;
+  logic [PRICE_W-1:0] base;
+  logic has_slot;
+  logic [SLOT_W-1:0] agg_slot;
+  logic [GEN_W-1:0] agg_gen;
+  logic [QTY_W-1:0] remaining;
+  logic replace_mode;
+  logic stop;
+  best_t best_own;
+  logic [LEVEL_W-1:0] opp_level;
+  logic crosses;
+  logic real_cross;
+  logic post_block;
   logic [QTY_W-1:0] rest_visible;
   logic [QTY_W-1:0] rest_hidden;
   logic [PRICE_W-1:0] rest_price;
-  logic rest_load;
   record_t new_record;
+  logic slot_take;
+  logic sweep_start;
+  logic rest_load;
   level_t lv;
 
   assign lv = own_ladder.read_entry;
 
-  // The resting part and price are formed in the decision cycle, which
-  // every rest passes through, and held for the rest cycles
+  // Rest values, loaded in every decision cycle
   assign rest_load = go && (state inside {S_ADD_DECIDE, S_REMAINDER});
-
-  always_ff @(posedge clk) begin
-    if (rest_load) begin
-      rest_visible <= (agg_display != '0) ? min_qty(agg_display, remaining) : remaining;
-      rest_hidden  <= ((agg_display != '0) && (agg_display < remaining)) ?
-          remaining - agg_display : '0;
-      rest_price <= base + PRICE_W'(agg_level);
-    end
-  end
 
   function automatic logic better_or_equal(logic side, logic [LEVEL_W-1:0] a,
                                            logic [LEVEL_W-1:0] b);
     return (side == SIDE_BUY) ? (a >= b) : (a <= b);
   endfunction
 
-  // Record of a resting aggressor, appended at the tail of its level
-  always_comb begin
-    new_record         = '0;
-    new_record.gen     = agg_gen;
-    new_record.prev    = (state == S_REST_DATA) ? lv.tail : agg_slot;
-    new_record.next    = agg_slot;
-    new_record.instr   = agg_instr;
-    new_record.side    = agg_side;
-    new_record.level   = agg_level;
-    new_record.session = agg_session;
-    new_record.firm    = agg_firm;
-    new_record.open    = remaining;
-    new_record.visible = rest_visible;
-    new_record.display = agg_display;
-  end
+  hsm_matcher_aggressor #(
+      .LANE(LANE)
+  ) u_aggressor (
+      .clk          (clk),
+      .cmd          (cmd),
+      .look         (state == S_ADD_LOOK),
+      .decide       (state == S_ADD_DECIDE),
+      .slot_take    (slot_take),
+      .sweep_start  (sweep_start),
+      .sweeping     (state == S_SWEEP),
+      .cancelling   (state == S_CANCEL),
+      .rest_load    (rest_load),
+      .rest_data    (state == S_REST_DATA),
+      .agg_id       (agg_id),
+      .new_id       (new_id),
+      .agg_session  (agg_session),
+      .agg_side     (agg_side),
+      .agg_level    (agg_level),
+      .agg_client   (agg_client),
+      .agg_tif      (agg_tif),
+      .agg_post_only(agg_post_only),
+      .agg_match    (agg_match),
+      .agg_instr    (agg_instr),
+      .instrument   (instrument),
+      .base         (base),
+      .has_slot     (has_slot),
+      .agg_slot     (agg_slot),
+      .agg_gen      (agg_gen),
+      .remaining    (remaining),
+      .stop         (stop),
+      .replace_mode (replace_mode),
+      .best_own     (best_own),
+      .opp_level    (opp_level),
+      .crosses      (crosses),
+      .real_cross   (real_cross),
+      .post_block   (post_block),
+      .rest_visible (rest_visible),
+      .rest_hidden  (rest_hidden),
+      .rest_price   (rest_price),
+      .new_record   (new_record),
+      .own_store    (own_store),
+      .own_ladder   (own_ladder),
+      .sweep        (sweep),
+      .cancel       (cancel),
+      .implied      (implied)
+  );
 
   // ==========================================================================
   // Engine hand-off
   // ==========================================================================
-
-  logic sweep_start;
-
-  assign sweep.arm         = state == S_ADD_DECIDE;
-  assign sweep.start       = sweep_start;
-  assign sweep.fok         = agg_tif == TIF_FOK;
-  assign sweep.instr       = agg_instr;
-  assign sweep.side        = agg_side;
-  assign sweep.limit       = agg_level;
-  assign sweep.first_level = best_opp.level;
-  assign sweep.quantity    = remaining;
-  assign sweep.stp         = agg_stp;
-  assign sweep.firm        = agg_firm;
-  assign sweep.session     = agg_session;
-  assign sweep.order_id    = agg_id;
-  assign sweep.client_id   = agg_client;
-  assign sweep.instrument  = instrument;
-  assign sweep.base        = base;
 
   assign cancel.cmd        = cmd;
   assign cancel.go         = go;
@@ -167,48 +164,64 @@ module hsm_matcher_command
   assign uncross.go        = go;
 
   // ==========================================================================
+  // Implied tops
+  // ==========================================================================
+
+  // A message that may have moved a best level of an instrument in a
+  // relation ends with the tops step, once the trailing stage has written
+  // and the implied unit has seen every change. The next command waits for
+  // the end of the step, so the tops read the book as the message left it.
+  logic touched, touched_n;
+  logic touch;
+  logic tops_due;
+  logic defer;
+  logic ending;
+  logic cmd_related;
+  logic order_related;
+  logic any_related;
+  logic tops_owns;
+  logic tops_start;
+  logic tops_state;
+  logic new_best;
+
+  assign tops_due = touched || touch || implied.dirty;
+  assign defer = cmd.last && tops_due;
+  assign tops_state = state inside {S_TOPS_WAIT, S_TOPS};
+  assign new_best = !best_own.valid || better_or_equal(agg_side, agg_level, best_own.level);
+
+  // A replace asks the implied lookup through the cancel engine, on the
+  // instrument of the command, which the order must match
+  assign implied.look_instr = cmd.local_instr;
+  assign implied.look_side = looking ? cmd.side : cancel.look_side;
+  assign cancel.look_valid = implied.look_valid;
+  assign cancel.look_level = implied.look_level;
+  assign implied.go = go;
+  assign implied.tops_start = tops_start;
+  assign implied.tops_owns = tops_owns;
+  assign implied.phase_instr = cmd.local_instr;
+  assign implied.phase_open = (cmd.op != CMD_PHASE) || cmd.match;
+
+  // ==========================================================================
   // Command engine
   // ==========================================================================
 
   always_comb begin
     state_n = state;
-    agg_id_n = agg_id;
-    agg_session_n = agg_session;
-    agg_firm_n = agg_firm;
-    agg_side_n = agg_side;
-    agg_level_n = agg_level;
-    agg_display_n = agg_display;
-    agg_client_n = agg_client;
-    agg_tif_n = agg_tif;
-    agg_stp_n = agg_stp;
-    agg_post_only_n = agg_post_only;
-    agg_match_n = agg_match;
-    agg_instr_n = agg_instr;
-    instrument_n = instrument;
-    base_n = base;
-    has_slot_n = has_slot;
-    agg_slot_n = agg_slot;
-    agg_gen_n = agg_gen;
-    remaining_n = remaining;
-    replace_mode_n = replace_mode;
-    stop_n = stop;
-    best_own_n = best_own;
-    best_opp_n = best_opp;
-    crosses_n = crosses;
-    agg_load = 1'b0;
-    slot_load = 1'b0;
-    remaining_load = 1'b0;
+    slot_take = 1'b0;
     post_load = 1'b0;
     post_n = '0;
 
     emit = 1'b0;
     emit_evt = '0;
     finish = 1'b0;
+    ending = 1'b0;
+    touch = 1'b0;
     in_ready = 1'b0;
     sweep_start = 1'b0;
     cancel.start_order = 1'b0;
     cancel.start_mass = 1'b0;
     uncross.start = 1'b0;
+    implied.phase_write = 1'b0;
 
     own_store.read = 1'b0;
     own_store.read_slot = agg_slot;
@@ -234,9 +247,9 @@ module hsm_matcher_command
 
     own_ladder.read = 1'b0;
     own_ladder.read_occupied = 1'b0;
-    own_ladder.read_instr = agg_instr;
-    own_ladder.read_side = agg_side;
-    own_ladder.read_level = agg_level;
+    own_ladder.read_instr = tops_owns ? implied.fetch_instr : agg_instr;
+    own_ladder.read_side = tops_owns ? implied.fetch_side : agg_side;
+    own_ladder.read_level = tops_owns ? implied.fetch_level : agg_level;
     own_ladder.write = 1'b0;
     own_ladder.write_instr = agg_instr;
     own_ladder.write_side = agg_side;
@@ -256,7 +269,7 @@ module hsm_matcher_command
     own_ladder.bit_instr = agg_instr;
     own_ladder.bit_side = agg_side;
     own_ladder.bit_level = agg_level;
-    own_ladder.best_instr = looking ? cmd.local_instr : agg_instr;
+    own_ladder.best_instr = looking ? cmd.local_instr : tops_owns ? implied.fetch_instr : agg_instr;
     own_ladder.best_write = 1'b0;
     own_ladder.best_write_instr = agg_instr;
     own_ladder.best_write_side = agg_side;
@@ -270,29 +283,9 @@ module hsm_matcher_command
       // Add lookups, decision and rest
       // ----------------------------------------------------------------------
 
+      // The aggressor registers load from the command and the best prices
       S_ADD_LOOK: begin
         own_ladder.row_read = 1'b1;
-        best_own_n = (cmd.side == SIDE_BUY) ? own_ladder.best_buy : own_ladder.best_sell;
-        best_opp_n = (cmd.side == SIDE_BUY) ? own_ladder.best_sell : own_ladder.best_buy;
-        crosses_n = cmd.match && best_opp_n.valid && reaches(cmd.side, cmd.level, best_opp_n.level);
-        agg_session_n = cmd.session;
-        agg_firm_n = cmd.firm;
-        agg_side_n = cmd.side;
-        agg_level_n = cmd.level;
-        agg_display_n = cmd.display;
-        agg_client_n = cmd.client_id;
-        agg_tif_n = cmd.tif;
-        agg_stp_n = cmd.stp;
-        agg_post_only_n = cmd.post_only;
-        agg_match_n = cmd.match;
-        agg_instr_n = cmd.local_instr;
-        instrument_n = cmd.instrument;
-        base_n = cmd.base;
-        remaining_n = cmd.quantity;
-        replace_mode_n = 1'b0;
-        stop_n = 1'b0;
-        agg_load = 1'b1;
-        remaining_load = 1'b1;
         state_n = S_ADD_DECIDE;
       end
 
@@ -303,45 +296,32 @@ module hsm_matcher_command
       S_ADD_DECIDE: begin
         if (go) begin
           if (crosses) begin
-            own_ladder.read = (agg_tif != TIF_FOK) && !(!replace_mode && agg_post_only);
+            own_ladder.read = real_cross && (agg_tif != TIF_FOK) && !(!replace_mode && agg_post_only);
             own_ladder.read_side = !agg_side;
-            own_ladder.read_level = best_opp.level;
+            own_ladder.read_level = opp_level;
           end else begin
             own_ladder.read_occupied = agg_tif == TIF_REST;
           end
-          if (!replace_mode && agg_post_only && crosses) begin
+          if (!replace_mode && agg_post_only && post_block) begin
             emit     = 1'b1;
             emit_evt = reject_event(cmd, RSN_POST_ONLY);
-            finish   = 1'b1;
+            ending   = 1'b1;
           end else if (!replace_mode && (agg_tif == TIF_REST) && own_store.alloc_none) begin
             emit     = 1'b1;
             emit_evt = reject_event(cmd, RSN_NO_FREE_SLOT);
-            finish   = 1'b1;
+            ending   = 1'b1;
           end else if (replace_mode || (agg_tif != TIF_REST) || own_store.alloc_valid) begin
-            slot_load = !replace_mode;
+            slot_take = !replace_mode;
+            touch = cmd_related && agg_match && (crosses || ((agg_tif == TIF_REST) && new_best));
             if (!replace_mode && (agg_tif == TIF_REST)) begin
               own_store.alloc_take = 1'b1;
-              has_slot_n = 1'b1;
-              agg_slot_n = own_store.alloc_entry.slot;
-              agg_gen_n = own_store.alloc_entry.gen;
-              agg_id_n = '{1'b0, LANE_ID, own_store.alloc_entry.slot, own_store.alloc_entry.gen};
             end else if (!replace_mode) begin
               own_store.transient_take = 1'b1;
-              has_slot_n               = 1'b0;
-              agg_id_n                 = {1'b1, LANE_ID, own_store.transient_count};
             end
             if (!replace_mode) begin
               emit = 1'b1;
-              emit_evt = order_event(
-                EVT_ACK,
-                RSN_NONE,
-                agg_side,
-                instrument,
-                agg_session,
-                agg_id_n,
-                remaining,
-                agg_client
-              );
+              emit_evt = order_event(EVT_ACK, RSN_NONE, agg_side, instrument, agg_session, new_id,
+                                     remaining, agg_client);
             end
             if (crosses) begin
               sweep_start = 1'b1;
@@ -376,7 +356,7 @@ module hsm_matcher_command
             end
             emit = 1'b1;
             emit_evt = level_event(agg_side, instrument, rest_price, TOTAL_W'(rest_visible));
-            finish = 1'b1;
+            ending = 1'b1;
           end
         end
       end
@@ -407,16 +387,14 @@ module hsm_matcher_command
         post_n.emit = 1'b1;
         post_n.evt = level_event(agg_side, instrument, base, '0);
         post_n.end_cmd = 1'b1;
-        post_n.last = cmd.last;
-        state_n = S_IDLE;
+        post_n.last = cmd.last && !tops_due;
+        state_n = defer ? S_TOPS_WAIT : S_IDLE;
       end
 
-      // Sweep engine owns the book ports until it is done
+      // Sweep engine owns the book ports until it is done, and the aggressor
+      // takes back what is left
       S_SWEEP: begin
         if (sweep.done) begin
-          remaining_n    = sweep.remaining;
-          stop_n         = sweep.stopped;
-          remaining_load = 1'b1;
           if (sweep.refused || sweep.stopped || (sweep.remaining != '0)) begin
             state_n = S_REMAINDER;
           end else begin
@@ -424,7 +402,7 @@ module hsm_matcher_command
               own_store.free_push   = 1'b1;
               own_store.valid_clear = 1'b1;
             end
-            finish = 1'b1;
+            ending = 1'b1;
           end
         end
       end
@@ -447,7 +425,7 @@ module hsm_matcher_command
               own_store.free_push   = 1'b1;
               own_store.valid_clear = 1'b1;
             end
-            finish = 1'b1;
+            ending = 1'b1;
           end else if (agg_tif == TIF_REST) begin
             own_ladder.row_read = 1'b1;
             state_n             = S_REST;
@@ -463,7 +441,7 @@ module hsm_matcher_command
               remaining,
               agg_client
             );
-            finish = 1'b1;
+            ending = 1'b1;
           end
         end
       end
@@ -474,51 +452,60 @@ module hsm_matcher_command
 
       // A replace that moves comes back here as an add of its own slot
       S_CANCEL: begin
+        touch = (cancel.trail_valid && order_related) ||
+            ((cmd.op == CMD_MASS_CANCEL) && any_related);
         post_load = cancel.trail_valid;
-        post_n    = cancel.trail;
+        post_n = cancel.trail;
+        post_n.last = cancel.trail.last && !tops_due;
+
         if (cancel.move) begin
-          agg_id_n = cmd.order_id;
-          agg_session_n = cancel.move_session;
-          agg_firm_n = cancel.move_firm;
-          agg_side_n = cancel.move_side;
-          agg_level_n = cmd.level;
-          agg_display_n = cancel.move_display;
-          agg_client_n = cmd.client_id;
-          agg_tif_n = TIF_REST;
-          agg_stp_n = cmd.stp;
-          agg_post_only_n = cmd.post_only;
-          agg_match_n = cmd.match;
-          agg_instr_n = cancel.move_instr;
-          instrument_n = cmd.instrument;
-          base_n = cmd.base;
-          has_slot_n = 1'b1;
-          agg_slot_n = cmd.order_id.slot;
-          agg_gen_n = cancel.move_gen;
-          remaining_n = cmd.quantity;
-          replace_mode_n = 1'b1;
-          stop_n = 1'b0;
-          best_own_n = cancel.move_best_own;
-          best_opp_n = cancel.move_best_opp;
-          crosses_n = cmd.match && cancel.move_best_opp.valid &&
-              reaches(cancel.move_side, cmd.level, cancel.move_best_opp.level);
-          agg_load = 1'b1;
-          slot_load = 1'b1;
-          remaining_load = 1'b1;
           state_n = S_ADD_DECIDE;
         end else if (cancel.done) begin
-          state_n = S_IDLE;
+          state_n = defer ? S_TOPS_WAIT : S_IDLE;
         end
       end
 
-      // Uncross engine owns the book ports until it is done
+      // Uncross engine owns the book ports until it is done, and the
+      // instrument is OPEN from then on
       S_UNCROSS: begin
         if (uncross.done) begin
-          finish = 1'b1;
+          implied.phase_write = 1'b1;
+          touch               = cmd_related;
+          ending              = 1'b1;
         end
       end
 
+      // Only instruments in a relation are sent a phase command
       S_END_ONLY: begin
         if (!post_valid) begin
+          implied.phase_write = cmd.op == CMD_PHASE;
+          touch               = cmd.op == CMD_PHASE;
+          ending              = 1'b1;
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Tops step
+      // ----------------------------------------------------------------------
+
+      S_TOPS_WAIT: begin
+        if (!post_valid && book_settled) begin
+          if (implied.dirty) begin
+            state_n = S_TOPS;
+          end else begin
+            finish = 1'b1;
+          end
+        end
+      end
+
+      // The implied unit starts in the first owned cycle and drives the
+      // level reads, the best lookup and the events, which it emits only
+      // with go
+      S_TOPS: begin
+        own_ladder.read = implied.fetch_read;
+        emit            = implied.tops_emit;
+        emit_evt        = implied.tops_evt;
+        if (implied.tops_done) begin
           finish = 1'b1;
         end
       end
@@ -526,6 +513,18 @@ module hsm_matcher_command
       default: begin
       end
     endcase
+
+    // A command that ends its message hands over to the tops step when it
+    // is due
+    if (ending) begin
+      if (defer) begin
+        state_n = S_TOPS_WAIT;
+      end else begin
+        finish = 1'b1;
+      end
+    end
+
+    touched_n = (finish && cmd.last) ? 1'b0 : (touched || touch);
 
     // Next command is taken as soon as the state machine is free
     if (finish) begin
@@ -565,6 +564,11 @@ module hsm_matcher_command
       sweep_owns   <= 1'b0;
       cancel_owns  <= 1'b0;
       uncross_owns <= 1'b0;
+      tops_owns    <= 1'b0;
+      tops_start   <= 1'b0;
+      touched      <= 1'b0;
+      cmd_related  <= 1'b0;
+      any_related  <= 1'b0;
     end else begin
       if (state != state_n) begin
         state <= state_n;
@@ -581,6 +585,29 @@ module hsm_matcher_command
       if (uncross_owns != (state_n == S_UNCROSS)) begin
         uncross_owns <= state_n == S_UNCROSS;
       end
+      if (tops_owns != (state_n == S_TOPS)) begin
+        tops_owns <= state_n == S_TOPS;
+      end
+      if (tops_start != ((state_n == S_TOPS) && (state != S_TOPS))) begin
+        tops_start <= (state_n == S_TOPS) && (state != S_TOPS);
+      end
+      if (touched != touched_n) begin
+        touched <= touched_n;
+      end
+      if (cmd_related != implied.related[cmd.local_instr]) begin
+        cmd_related <= implied.related[cmd.local_instr];
+      end
+      if (any_related != (implied.related != '0)) begin
+        any_related <= implied.related != '0;
+      end
+    end
+  end
+
+  // Relation of the order of a cancel or replace, from the cycle after its
+  // record capture
+  always_ff @(posedge clk) begin
+    if (state == S_CANCEL) begin
+      order_related <= implied.related[cancel.move_instr];
     end
   end
 
@@ -590,49 +617,12 @@ module hsm_matcher_command
     end
   end
 
-  assign cmd_last = cmd.last;
-
-  // Aggressor registers
-  always_ff @(posedge clk) begin
-    if (agg_load) begin
-      agg_session   <= agg_session_n;
-      agg_firm      <= agg_firm_n;
-      agg_side      <= agg_side_n;
-      agg_level     <= agg_level_n;
-      agg_display   <= agg_display_n;
-      agg_client    <= agg_client_n;
-      agg_tif       <= agg_tif_n;
-      agg_stp       <= agg_stp_n;
-      agg_post_only <= agg_post_only_n;
-      agg_match     <= agg_match_n;
-      agg_instr     <= agg_instr_n;
-      instrument    <= instrument_n;
-      base          <= base_n;
-      replace_mode  <= replace_mode_n;
-      best_own      <= best_own_n;
-      best_opp      <= best_opp_n;
-      crosses       <= crosses_n;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (slot_load) begin
-      agg_id   <= agg_id_n;
-      has_slot <= has_slot_n;
-      agg_slot <= agg_slot_n;
-      agg_gen  <= agg_gen_n;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (remaining_load) begin
-      remaining <= remaining_n;
-      stop      <= stop_n;
-    end
-  end
+  // The end of a command is not the end of its message when the tops step
+  // follows
+  assign cmd_last = cmd.last && (tops_state || !tops_due);
 
   // States that leave the write ports and the event path to the trailing stage
-  assign quiet = (state inside {S_IDLE, S_ADD_LOOK, S_END_ONLY}) ||
+  assign quiet = (state inside {S_IDLE, S_ADD_LOOK, S_END_ONLY, S_TOPS_WAIT}) ||
       ((state == S_ADD_DECIDE) && replace_mode) || ((state == S_CANCEL) && cancel.quiet) ||
       ((state == S_UNCROSS) && uncross.quiet);
 

@@ -34,6 +34,9 @@ module hsm_pnr_cancel
     output logic      [        GEN_W-1:0] move_gen,
     output best_t                         move_best_own,
     output best_t                         move_best_opp,
+    output logic                          look_side,
+    input  logic                          look_valid,
+    input  logic      [      LEVEL_W-1:0] look_level,
 
     // Order store
     output logic                                 store_read,
@@ -137,6 +140,9 @@ module hsm_pnr_cancel
   assign move_gen                = port.move_gen;
   assign move_best_own           = port.move_best_own;
   assign move_best_opp           = port.move_best_opp;
+  assign look_side               = port.look_side;
+  assign port.look_valid         = look_valid;
+  assign port.look_level         = look_level;
 
   // Order store
   assign store_read              = store.read;

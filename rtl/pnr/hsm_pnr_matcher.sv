@@ -100,11 +100,38 @@ module hsm_pnr_matcher
     output best_t                                        ladder_best_write_value,
     output logic                                         ladder_table_read,
     output logic        [LOCAL_INSTR_W-1:0]              ladder_table_instr,
-    input  lane_instr_t                                  ladder_table_entry
+    input  lane_instr_t                                  ladder_table_entry,
+
+    // Implied unit
+    input  logic            [MAX_LANE_INSTR-1:0] implied_related,
+    output logic                                 implied_phase_write,
+    output logic            [ LOCAL_INSTR_W-1:0] implied_phase_instr,
+    output logic                                 implied_phase_open,
+    output logic            [ LOCAL_INSTR_W-1:0] implied_look_instr,
+    output logic                                 implied_look_side,
+    input  logic                                 implied_look_valid,
+    input  logic            [       LEVEL_W-1:0] implied_look_level,
+    output logic            [ LOCAL_INSTR_W-1:0] implied_cand_instr,
+    output logic                                 implied_cand_side,
+    input  logic                                 implied_cand_valid,
+    input  logic            [       LEVEL_W-1:0] implied_cand_level,
+    input  implied_source_t [               1:0] implied_cand_source,
+    input  logic                                 implied_dirty,
+    output logic                                 implied_go,
+    output logic                                 implied_tops_start,
+    output logic                                 implied_tops_owns,
+    input  logic                                 implied_tops_done,
+    input  logic                                 implied_tops_emit,
+    input  event_t                               implied_tops_evt,
+    input  logic                                 implied_fetch_read,
+    input  logic            [ LOCAL_INSTR_W-1:0] implied_fetch_instr,
+    input  logic                                 implied_fetch_side,
+    input  logic            [       LEVEL_W-1:0] implied_fetch_level
 );
 
   hsm_store_if store ();
   hsm_ladder_if ladder ();
+  hsm_implied_if implied ();
 
   // Order store
   assign store_read              = store.read;
@@ -178,6 +205,35 @@ module hsm_pnr_matcher
   assign ladder_table_instr      = ladder.table_instr;
   assign ladder.table_entry      = ladder_table_entry;
 
+  // Implied unit
+  assign implied.related         = implied_related;
+  assign implied_phase_write     = implied.phase_write;
+  assign implied_phase_instr     = implied.phase_instr;
+  assign implied_phase_open      = implied.phase_open;
+  assign implied_look_instr      = implied.look_instr;
+  assign implied_look_side       = implied.look_side;
+  assign implied.look_valid      = implied_look_valid;
+  assign implied.look_level      = implied_look_level;
+  assign implied_cand_instr      = implied.cand_instr;
+  assign implied_cand_side       = implied.cand_side;
+  assign implied.cand_valid      = implied_cand_valid;
+  assign implied.cand_level      = implied_cand_level;
+  assign implied.dirty           = implied_dirty;
+  assign implied_go              = implied.go;
+  assign implied_tops_start      = implied.tops_start;
+  assign implied_tops_owns       = implied.tops_owns;
+  assign implied.tops_done       = implied_tops_done;
+  assign implied.tops_emit       = implied_tops_emit;
+  assign implied.tops_evt        = implied_tops_evt;
+  assign implied.fetch_read      = implied_fetch_read;
+  assign implied.fetch_instr     = implied_fetch_instr;
+  assign implied.fetch_side      = implied_fetch_side;
+  assign implied.fetch_level     = implied_fetch_level;
+
+  for (genvar s = 0; s < 2; s++) begin : g_source
+    assign implied.cand_source[s] = implied_cand_source[s];
+  end
+
   // Quad reads
   for (genvar q = 0; q < 4; q++) begin : g_quad
     assign store.quad_records[q]  = store_quad_records[q];
@@ -199,6 +255,8 @@ module hsm_pnr_matcher
       .out_room     (out_room),
       .store        (store),
       .ladder       (ladder),
+      .implied      (implied),
+      .implied_cand (implied),
       .quiet        (quiet),
       .forward_best (forward_best),
       .forward_instr(forward_instr),

@@ -670,6 +670,11 @@ bind hsm_matcher hsm_hold_chk #(
 // sweep.evt and uncross.evt (244 bits each) are of the same kind. The
 // matcher event mux takes them only with emit, and a hold copy costs 488
 // flops a lane.
+// The implied unit shows the head of its top queue on tops_evt (244 bits)
+// and its fetch address (17 bits at full size) ahead of fetch_read, and its
+// lookup and candidate results follow the lookup instrument and side. The
+// command engine takes them only while the implied unit owns the ports or
+// in the lookup cycles.
 
 // Session request fan-out
 // The request fields of the 16 ingress ports are wires of one register in
@@ -691,6 +696,9 @@ bind hsm_matcher hsm_hold_chk #(
 // and the sweep aggressor fields are the matcher aggressor registers. They
 // change once per command taken, whatever the engine. A copy per engine
 // costs their full width for at most one change a command.
+// The requests of the command engine to the implied unit (phase write,
+// lookup and tops hand-off, 21 bits at full size) are of the same kind. The
+// lookup follows the command register and the record of the cancel engine.
 
 // ============================================================================
 // Idle hold of the waived buses
@@ -698,10 +706,10 @@ bind hsm_matcher hsm_hold_chk #(
 
 // Lane idle terms
 // A lane is idle when no command is offered or queued, the command engine,
-// the sweep, cancel and uncross engines and the trailing stage are idle, no
-// table write is under way, and the book has no posted write, pending flag
-// or bit change and no free-queue move left. The first state of every
-// engine is its idle state.
+// the sweep, cancel and uncross engines, the implied unit (relation writes
+// included) and the trailing stage are idle, no table write is under way,
+// and the book has no posted write, pending flag or bit change and no
+// free-queue move left. The first state of every engine is its idle state.
 `define HSM_LANE_IDLE                                                              \
   (!cmd.valid && !in_valid && !cmd.cfg_write && (u_matcher.u_command.state == '0)  \
    && !u_matcher.post_valid && !u_matcher.end_pending && !u_matcher.hold_valid     \
@@ -714,7 +722,7 @@ bind hsm_matcher hsm_hold_chk #(
    && (u_ladder.g_banks[2].u_bank.count == '0) && (u_ladder.g_banks[3].u_bank.count == '0) \
    && !u_store.pend_set && !u_store.pend_clear && !u_ladder.pend_valid             \
    && !u_store.u_free.refill && !u_store.u_free.refill_pending                     \
-   && !u_store.u_free.spill && !u_store.u_free.transfer)
+   && !u_store.u_free.spill && !u_store.u_free.transfer && implied_quiet)
 
 // Every request field of a store or ladder port
 `define HSM_STORE_REQUEST(port)                                                    \
@@ -784,10 +792,23 @@ bind hsm_matcher hsm_hold_chk #(
 `HSM_LANE_IDLE_CHK(u_idle_out_event, hsm_pkg::EVENT_W, out_evt)
 `HSM_LANE_IDLE_CHK(u_idle_sweep_event, hsm_pkg::EVENT_W, u_matcher.sweep.evt)
 `HSM_LANE_IDLE_CHK(u_idle_uncross_event, hsm_pkg::EVENT_W, u_matcher.uncross.evt)
+`HSM_LANE_IDLE_CHK(u_idle_implied_event, hsm_pkg::EVENT_W, implied.tops_evt)
+`HSM_LANE_IDLE_CHK(u_idle_implied_fetch, hsm_pkg::LOCAL_INSTR_W + 1 + hsm_pkg::LEVEL_W,
+                   ({implied.fetch_instr, implied.fetch_side, implied.fetch_level}))
+`HSM_LANE_IDLE_CHK(u_idle_implied_result,
+                   hsm_pkg::MAX_LANE_INSTR + 3 + 2 * hsm_pkg::LEVEL_W
+                   + 2 * $bits(hsm_lane_pkg::implied_source_t),
+                   ({implied.related, implied.look_valid, implied.look_level, implied.cand_valid,
+                     implied.cand_level, implied.cand_source[0], implied.cand_source[1],
+                     implied.dirty}))
 
 // Command views
 `HSM_LANE_IDLE_CHK(u_idle_cancel_command, hsm_pkg::LANE_CMD_W, u_matcher.cancel.cmd)
 `HSM_LANE_IDLE_CHK(u_idle_uncross_command, hsm_pkg::LANE_CMD_W, u_matcher.uncross.cmd)
+`HSM_LANE_IDLE_CHK(u_idle_implied_request, 2 * hsm_pkg::LOCAL_INSTR_W + 5,
+                   ({implied.phase_write, implied.phase_instr, implied.phase_open,
+                     implied.look_instr, implied.look_side, implied.tops_start,
+                     implied.tops_owns}))
 `HSM_LANE_IDLE_CHK(u_idle_sweep_aggressor,
                    1 + hsm_pkg::LOCAL_INSTR_W + 1 + 2 * hsm_pkg::LEVEL_W + hsm_pkg::QTY_W + 2
                    + hsm_pkg::FIRM_W + hsm_pkg::SESSION_W + $bits(hsm_pkg::order_id_t)

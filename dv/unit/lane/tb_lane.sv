@@ -299,6 +299,8 @@ module tb_lane_core #(
   task automatic reset_dut();
     rst_n <= 1'b0;
     cmd_if.cfg_write <= 1'b0;
+    cmd_if.cfg_relation <= 1'b0;
+    cmd_if.cfg_rel <= '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     model.reset();
