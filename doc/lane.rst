@@ -18,31 +18,46 @@ lists its units.
 
 .. table:: Units of hsm_lane
 
-   ======================= ===================================================
-   Unit                    Job
-   ======================= ===================================================
-   ``hsm_matcher``         Event hold, trailing stage, engine and book mux
-                           instances
-   ``hsm_matcher_command`` Command sequencing, adds and rests, aggressor
-                           registers
-   ``hsm_sweep``           Price-time sweep of the opposite side, FOK
-                           pre-check
-   ``hsm_sweep_fok``       Level totals and record sums of the FOK pre-check
-   ``hsm_cancel``          Cancel, replace and mass cancel
-   ``hsm_uncross``         Uncross: price search hand-off, level and record
-                           read requests, registers
-   ``hsm_uncross_engine``  Uncross steps: occupancy rows, auction event and
-                           allocation, book requests
-   ``hsm_uncross_gather``  Level totals of the uncross, one quad a cycle
-   ``hsm_auction``         Uncross price search (see the auction unit
-                           specification)
-   ``hsm_lane_book_mux``   Sharing of the book ports between the three engines
-   ``hsm_order_store``     Record banks, slot valid flags, free-slot queue
-   ``hsm_price_ladder``    Level banks, occupancy bitmaps, best prices,
-                           instrument table copy
-   ``hsm_lane_bank``       One RAM bank with its write queue and read merge
-   ``hsm_free_queue``      FIFO of freed slots
-   ======================= ===================================================
+   ========================== ================================================
+   Unit                       Job
+   ========================== ================================================
+   ``hsm_matcher``            Event hold, trailing stage, engine and book mux
+                              instances
+   ``hsm_matcher_command``    Command sequencing, adds and rests, phase
+                              commands, tops check and tops step
+   ``hsm_matcher_aggressor``  Aggressor registers, rest values and sweep
+                              request
+   ``hsm_sweep``              Price-time sweep of the opposite side
+   ``hsm_sweep_fok_check``    FOK pre-check steps
+   ``hsm_sweep_fok``          Level totals and record sums of the FOK pre-check
+   ``hsm_sweep_hand_off``     Book ports of the sweep handed to the implied
+                              fill engine
+   ``hsm_sweep_implied``      Implied fills: candidate, heads, fill decision
+                              and events
+   ``hsm_sweep_implied_port`` Head reads, record jobs and level writes of
+                              implied fills
+   ``hsm_cancel``             Cancel, replace and mass cancel
+   ``hsm_uncross``            Uncross: price search hand-off, level and record
+                              read requests, registers
+   ``hsm_uncross_engine``     Uncross steps: occupancy rows, auction event and
+                              allocation, book requests
+   ``hsm_uncross_gather``     Level totals of the uncross, one quad a cycle
+   ``hsm_auction``            Uncross price search (see the auction unit
+                              specification)
+   ``hsm_lane_book_mux``      Sharing of the book ports between the three
+                              engines
+   ``hsm_implied``            Relation copy, phase flags, best-level copies,
+                              implied candidates and tops step
+   ``hsm_implied_config``     Relation writes and slot allocation
+   ``hsm_implied_look``       Candidate selects for the command engine and
+                              the sweep
+   ``hsm_implied_tops``       Fetches and publication of implied tops
+   ``hsm_order_store``        Record banks, slot valid flags, free-slot queue
+   ``hsm_price_ladder``       Level banks, occupancy bitmaps, best prices,
+                              instrument table copy
+   ``hsm_lane_bank``          One RAM bank with its write queue and read merge
+   ``hsm_free_queue``         FIFO of freed slots
+   ========================== ================================================
 
 The engines talk through the lane interfaces ``hsm_store_if``,
 ``hsm_ladder_if``, ``hsm_sweep_if``, ``hsm_cancel_if`` and
@@ -240,7 +255,33 @@ idle cycle of their bank.
                             is read at the new level
    \                  4-5   As add cycles 1 and 2, with the same order ID and slot
    Crossing add       1     ACK, first opposite level read, sweep started
+   Phase              0     Waits for the trailing stage, then writes the phase flag of
+                            its instrument (``match`` gives OPEN). No event
+   Tops check         0     Taken in place of the end of a message that may have moved a
+                            best level of an instrument in a relation, or that meets
+                            ``dirty`` high. Trailing stage runs
+   \                  1-2   Decision once no level write, best write, level data or phase
+                            write has come for ``CAND_LATENCY`` (2) cycles: cycle 1, or 2
+                            after a trailing stage write. ``dirty`` low ends the message
+                            and takes the next command
+   Tops step          0     ``tops_start`` with ``tops_owns``. The implied unit owns the
+                            level read port, the best lookup and the event path
+   \                  n     ``tops_done`` ends the message and takes the next command
    ================== ===== ==================================================================
+
+An add or replace of an instrument in a relation looks up the best implied
+price opposite its side beside the real best prices (cycle 0 of an add,
+cycle 3 of a moved replace, and cycles 0 and 1 of a replace for its
+post-only check). An add crosses when either price reaches its level, an
+FOK only on the real one. A sweep that starts on implied liquidity alone
+reads no level in cycle 1. An uncross writes the phase flag of its
+instrument as OPEN when it ends. A message needs the tops check when it
+holds a command on an instrument in a relation that may move a best level
+(a crossing add, an add in OPEN that rests at or better than the best of its
+side, a cancel or replace, an uncross), a phase command, or a mass cancel
+while any relation exists. Every other command keeps the release schedule,
+including an add of an instrument in a relation that rests behind its best,
+which issues every 3 cycles.
 
 The sweep reads the head record of the best opposite level and takes two
 cycles for each fill: one to read the next record and one to fill against
@@ -253,6 +294,94 @@ iceberg whose visible part is used up while other orders wait behind it
 moves to the tail of the level with three record writes over three cycles.
 At the end of the sweep the remainder is cancelled (IOC, FOK or
 STP_AGGRESSOR) or rests as a non-crossing add from cycle 2.
+
+Implied fills
+-------------
+
+A sweep that is not an FOK also takes implied liquidity from
+``hsm_implied``. The sweep shows the aggressor's local instrument and side
+on ``cand_instr`` and ``cand_side`` and receives the best implied candidate
+of the opposite side as a level of the aggressor's band, with its two
+sources in the order of their fill events. An implied fill never changes
+the aggressor's book and a real fill never changes a source, so implied
+fills come in runs at the boundaries of real levels. A run starts before
+the first real level and wherever the sweep would move on from an emptied
+real level or end there. It goes on while the candidate reaches the limit
+and is strictly better than the next real level, so the real level goes
+first at equal price. A sweep started with ``real_cross`` low begins with a
+run and has no real level.
+
+The implied engine ``hsm_sweep_implied`` owns the book ports during a run.
+It keeps the level entry and the head record of each source in flops and
+reads a missing head in the cycle after its level, through the level data.
+The fill quantity comes from compares taken when the head records are
+captured. A fill takes the steps in the following table. Each step emits
+one event and moves only with ``go``, so the event reserve of 5 is
+unchanged.
+
+.. table:: Steps of an implied fill
+
+   ==== ===================================================================
+   Step Work
+   ==== ===================================================================
+   0    IMPLIED of the aggressor, remaining quantity and the book actions
+        of both heads decided
+   1    IMPLIED of source A
+   2    IMPLIED of source B
+   3    LEVEL of source A, level written, or bitmap bit cleared and row
+        read when the level empties
+   4    LEVEL of source B, as step 3
+   ==== ===================================================================
+
+The record writes, slot releases and best-price writes of a fill go out
+beside these steps, at most one of each a cycle, link writes first and
+source A before source B. A used-up head leaves its level, or moves to the
+tail with three record writes when it is an iceberg with others behind it,
+or shows again in place when it is an iceberg alone. The next head is read
+as soon as the writes that change its links are posted. A head that is
+only partly filled stays in the flops. When a source level empties, its
+new best level from the row search is written to the best price and read
+at once, and it is kept if the next candidate names it.
+
+The candidate reflects a book change ``CAND_LATENCY`` cycles later, so a
+new candidate is taken no earlier than two cycles after the engine wrote
+the best price of a source. The trailing stage of the command before runs
+a cycle ahead of the start, so the candidate is taken in the cycle after
+the start. The levels that the candidate of the start cycle names are read
+from that cycle on and kept when the taken candidate names them again.
+
+Self-trade prevention compares the aggressor's firm with both heads before
+the fill. Cancel-aggressor stops the sweep with nothing filled.
+Cancel-resting cancels each same-firm head (CANCELLED with reason
+STP_RESTING, then LEVEL), source A first, and the run goes on. Cancel-both
+does the same and then stops.
+
+The following table gives the cycles of implied fills without event
+backpressure, as the tests ``sweep_implied`` and ``sweep_lane_implied``
+measure them.
+
+.. table:: Implied fill cycles
+
+   ====================================================== ======
+   Interval                                               Cycles
+   ====================================================== ======
+   Start of a sweep without ``real_cross`` to the first   5
+   implied fill
+   Start to the first implied fill ahead of the first     6
+   real level
+   Fill to fill, both levels kept                         5
+   Fill to fill, iceberg moved or shown again at one head 5
+   Fill to fill, icebergs moved at both heads             8
+   Fill to fill, level of source A emptied                8
+   Fill to fill, level of source B emptied                9
+   Real fill to the implied fill after its level          6
+   ====================================================== ======
+
+A crossing add therefore gives its first implied fill 2 cycles later than
+its first real fill would come. Every fill gives five events and the lane
+passes one event a cycle, so a fill takes at least 5 cycles. The target of
+4 cycles is missed by one cycle, and meeting it needs an event path that
+takes two events in a cycle.
 
 Forwarding
 ----------
@@ -281,6 +410,12 @@ Each has a fixed outcome.
   allocates, and a freed slot is visible to the allocation of the next
   command at any spacing. An add that frees its own slot after a full fill
   does so as the last step of its message.
+
+The next command is taken only when the tops step has ended, so the tops of
+a message are computed from the book exactly as the message left it. A
+checker asserts that no book write and no command is taken while the
+implied unit owns the ports, and that the step starts only on a settled
+book.
 
 The trailing stage runs only beside the first cycle of the next command,
 which neither writes nor emits events. A checker asserts this.
@@ -519,6 +654,225 @@ uncross with ``F`` fills adds at most ``4 + 9 F``. The test ``lane_uncross_walk`
 over 256 random crossed books of 60 orders each at the full size with 70%
 event readiness and random command spacing, in 53,294 cycles.
 
+Implied Unit
+============
+
+``hsm_implied`` keeps the lane's copy of its spread relations, the phase of
+every instrument that holds a relation slot, and the best price and
+best-level visible total of each of their book sides. From these flops it
+gives the command engine and the sweep their implied candidates, and in a
+tops step it publishes the implied tops that changed. It holds no RAM. The
+relation writes and slot allocation sit in ``hsm_implied_config``, the
+lookup and candidate selects in ``hsm_implied_look`` and the tops step in
+``hsm_implied_tops``. The checker ``hsm_implied_chk`` is bound to the unit.
+
+Slots
+-----
+
+A lane has 64 slots. A relation write (``cfg_relation``) gives its spread,
+front and back a slot each. A leg that already holds a slot keeps it, and
+any other member takes the lowest free slot. A removal frees the spread's
+slot and the slot of each leg that is left in no relation. An add takes two
+cycles for each member and one for the links after the cycle of the write,
+so it is done when the next relation write comes 8 cycles later. A removal
+takes one cycle after the write. ``related`` is set for every instrument
+that holds a slot. A slot that is taken starts closed, with its book
+unknown and its last published tops none. The following table lists the
+state of a slot.
+
+.. table:: Slot state
+
+   ==================== ======================================================
+   Field                Content
+   ==================== ======================================================
+   Instrument           Local index, instrument number, band base, rank by
+                        instrument number among the used slots, phase
+   Links                Up to two relations, each with its sources A and B
+                        (local index and slot), offset C, role, the phase of
+                        both sources, activity and mark
+   Own book             Best price, best-level visible total and their known
+                        flags, per side
+   Source copies        Best price of both sides of A and B of each link
+   Candidates           Best implied price of each side and its link
+   Last published top   Exists, level and quantity, per side
+   ==================== ======================================================
+
+Each slot holds its own copy of the best prices of its sources, so a
+candidate is formed from the flops of its slot and no 64-way select lies in
+the candidate path. The sources follow the order of the fill events. The
+following table gives them with the implied level of a side, where A is
+taken on the side of the target.
+
+.. table:: Sources of a link
+
+   ============ ========== ========== =================== ===================
+   Target       Source A   Source B   Side of B           Level
+   ============ ========== ========== =================== ===================
+   Spread       Front      Back       Opposite            A − B + C
+   Front leg    Spread     Back       Same                A + B − C
+   Back leg     Front      Spread     Opposite            A − B + C
+   ============ ========== ========== =================== ===================
+
+A relation is active while all three members are open. The phase writes of
+the engine set the phase of an instrument that holds a slot and are ignored
+for any other. A change of activity marks the relation and sets the six
+source sides unknown, so the next tops step fetches them.
+
+Book copy
+---------
+
+The unit watches the ladder port after the book mux and so sees the writes
+of every engine. The following table gives the rules for one book side.
+
+.. table:: Book copy updates
+
+   ================================ =========================================
+   Seen on the port                 Effect
+   ================================ =========================================
+   Best write                       Sets the best. A new level or a change
+                                    to empty leaves the total unknown (zero
+                                    when empty)
+   Level write to the best level    Sets the total, after a best write of
+                                    the same cycle
+   Read data of the best level      Sets the total, one cycle after a read
+                                    that was made (``read``, or
+                                    ``read_occupied`` with ``row_occupied``)
+   ================================ =========================================
+
+Writes and reads of instruments without a slot load no register, so traffic
+without relations leaves the unit still. A change of the best price or total
+of a source of an active relation marks that relation in its three slots.
+``dirty`` is high while any relation is marked. It rises two cycles after a
+book change on the port and one cycle after a phase write.
+
+Candidates
+----------
+
+The candidate of a slot side is the better implied price of its active
+links. A price exists when both sources are non-empty and the level lies in
+0 to 255. At equal price the link whose spread has the lower instrument
+number is taken. The candidates are registered, and ``look_*`` and
+``cand_*`` are selects of those registers. They reflect every book change
+seen on the port two or more cycles earlier (``CAND_LATENCY``). The side of
+``look_side`` and ``cand_side`` is that of the aggressor, and the
+candidate lies on the other side. For a buy aggressor it is the implied
+ask, and a lower level is better. After an activation the candidates of
+the relation are valid once the tops step that follows it has fetched its
+sources.
+
+Tops step
+---------
+
+``tops_start`` starts the step while ``tops_owns`` is held. The step first
+fetches every unknown side of the marked relations. A side whose best is
+unknown drives ``fetch_instr`` for the best lookup, writes the result into
+the book copy and, when the side is not empty, reads the level with
+``fetch_read``. A side whose best is known and whose total is unknown is
+read at once. The step then lays out the slots of the marked relations by
+rank and takes one every two cycles, lowest instrument number first. A
+four-stage pipeline forms the bid and then the ask of each slot, with both
+relations of an outright combined and their quantities summed at equal
+price, and compares each with the last published top. The differences go
+to a queue of 16 tops and leave two to an ``EVT_IMPLIED_TOP`` event in
+cycles with ``go``. The last event of a step may carry one. In a cycle with
+no request the marks are cleared and ``tops_done`` pulses. The book must
+not be written during the step. The following table gives the cycles of the
+step with ``go`` held high.
+
+.. table:: Tops step cycles
+
+   ========================================= =================================
+   Part                                      Cycles
+   ========================================= =================================
+   Fetch of a side with unknown best         5, or 3 when the side is empty
+   Fetch of a side with unknown total only   3
+   Each slot of a marked relation            2 (bid and ask)
+   Start, rank layout and drain              about 10
+   Best change of a leg of two spreads       19 (measured, five slots)
+   ========================================= =================================
+
+Checker
+-------
+
+``hsm_implied_chk`` holds the assertions of the following table.
+
+.. table:: Assertions of hsm_implied_chk
+
+   ===================== ====================================================
+   Assertion             Rule
+   ===================== ====================================================
+   ``a_cfg_spacing``     Relation writes at least 8 cycles apart
+   ``a_cfg_idle``        A relation write only while the unit is idle
+   ``a_start_idle``      ``tops_start`` only when idle and with ``tops_owns``
+   ``a_owned``           ``tops_owns`` held for the whole step
+   ``a_no_book_write``   No level or best write during the step
+   ``a_lookup``          The best lookup driven by ``fetch_instr``
+   ``a_emit_go``         Events only with ``go``
+   ``a_emit_kind``       Events of kind ``EVT_IMPLIED_TOP`` without ``last``
+   ``a_emit_none``       A top of none has level and quantity zero
+   ``a_pair_order``      The two tops of an event in order
+   ``a_step_order``      Tops of a step in ascending instrument number, bid
+                         before ask
+   ``a_fetch_owned``     ``fetch_read`` only in a step
+   ``a_done_alone``      ``tops_done`` in a cycle with no request
+   ``a_done_once``       ``tops_done`` for one cycle, then idle
+   ``a_clear_done``      Marks cleared only with ``tops_done``
+   ``a_quiet``           ``quiet`` only without marks and step
+   ``a_related``         ``related`` in step with the used slots
+   ``a_ranks``           Slot ranks in instrument order after each relation
+                         write
+   ===================== ====================================================
+
+Flops
+-----
+
+The unit holds 28,103 flops at 64 slots and 64 instruments, counted after
+elaboration. The following table gives the groups.
+
+.. table:: Flops of hsm_implied
+
+   ========================================= ==========
+   Group                                     Flops
+   ========================================= ==========
+   Links (sources, offsets, phases, marks)   5,952
+   Last published tops                       5,248
+   Source copies of the best prices          4,608
+   Best-level totals                         4,096
+   Instrument, band base, rank, phase        3,712
+   Own best prices and known flags           1,408
+   Candidates                                1,280
+   Top queue, pipeline and control           1,799
+   ========================================= ==========
+
+Tests
+-----
+
+The testbench ``tb_implied`` drives relation writes, phase writes and a
+book stream from its own book, runs tops steps with random ``go``, and
+compares every candidate and every emitted top with a model written from
+the implied price table. The following table lists the tests.
+
+.. table:: Implied unit tests
+
+   ==================== =====================================================
+   Test                 Content
+   ==================== =====================================================
+   ``implied_directed`` Hand-computed tops and candidates of one relation,
+                        offset −15 and saturated offsets, band edges 0 and
+                        255 and one level outside, an outright in two
+                        relations (better price, summed equal price, tie
+                        order), activation and deactivation, fetched totals
+                        after a best write without level write, reads that
+                        give the total, and six fetches at every activation
+   ``implied_slots``    21 relations and a 22nd that takes the 64th slot,
+                        removal and reuse up to 64 slots again
+   ``implied_random_*`` Random book operations, phase changes and relation
+                        writes on 64 instruments in strips, 3,000 steps on
+                        seeds 1 and 2 and 12,000 on seed 3
+   ``implied_full_*``   The slot test and 3,000 random steps at 256 lane
+                        instruments
+   ==================== =====================================================
+
 Flow control
 ============
 
@@ -526,7 +880,10 @@ The engine moves on from a step that writes, emits or reads only when the
 event FIFO has 5 free entries, every record bank queue has 3 free entries
 and every level bank queue has 2. That covers every push before the next
 check, so the event FIFO and the write queues never overflow and nothing is
-dropped. Event backpressure therefore stalls the engine, then the command
+dropped. Every event of an implied fill and every implied top event is
+pushed in a step of its own under that check, and a checker counts the
+pushes since the last cycle with 5 free entries and asserts that they never
+exceed 5. Event backpressure therefore stalls the engine, then the command
 FIFO, then the router. A cycle that captures RAM data never stalls, because
 the merged read data is valid for one cycle only.
 
@@ -1014,6 +1371,21 @@ every flag change. The following table lists the tests.
                             64 slots
    ``order_store_*``        Order store against its reference, 64 and 4,096
                             slots, and a scan of two rows at 256 slots
+   ``lane_relation*``       One spread relation of four instruments: phase
+                            commands, uncross opening, tops after adds and a
+                            best-emptying cancel, post-only add and replace
+                            and FOK against implied prices, two adds back to
+                            back, implied fill and a moved replace that
+                            trades on implied prices, kill with tops at its
+                            end, each with zero spacing and with spacing and
+                            event backpressure, against hand-worked events
+   ``sweep_implied*``       The store, ladder and sweep with a stand-in
+                            candidate source: hand-worked implied fills, STP
+                            on sources, icebergs at source heads, emptied
+                            source levels, and 1,000 random sweeps against a
+                            reference, with and without ``go`` held low
+   ``sweep_lane_implied``   The whole lane with the implied unit, implied
+                            fills against hand-worked events
    ======================== ====================================================
 
 Limits
