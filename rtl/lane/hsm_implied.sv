@@ -68,6 +68,7 @@ module hsm_implied
   logic                              cand_link_q       [SLOTS] [    2];
 
   logic          [        SLOTS-1:0] touched;
+  logic          [        SLOTS-1:0] own_touched;
   logic          [        SLOTS-1:0] slot_init;
   logic          [        SLOTS-1:0] slot_free;
   logic                              marks_clear;
@@ -216,6 +217,7 @@ module hsm_implied
   // ==========================================================================
 
   logic [SLOTS-1:0] mark_next_any;
+  logic [SLOTS-1:0] own_next;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     logic own_best;
@@ -235,6 +237,8 @@ module hsm_implied
     logic b_open_next[LINKS];
     logic mark_set[LINKS];
     logic mark_next[LINKS];
+    logic own_set[LINKS];
+    logic own_mark_next;
 
     assign own_best = slot_used[s] && best_bus && (best_bus_instr == slot_local[s]);
     assign own_write = slot_used[s] && book.write && (book.write_instr == slot_local[s]);
@@ -383,7 +387,8 @@ module hsm_implied
         end
       end
 
-      // Marks
+      // Marks. A change of the own book leaves the slot's own tops as they
+      // were, so it only marks the slot for the fetch of its unknown sides.
       assign source_change =
           (best_change && ((best_change_instr == link_a_local[s][j]) ||
                            (best_change_instr == link_b_local[s][j]))) ||
@@ -393,8 +398,10 @@ module hsm_implied
                            (read_change_instr == link_b_local[s][j])));
 
       assign mark_set[j] = link_valid[s][j] && !add_here && !link_drop[j] &&
-          ((link_active[s][j] && (own_change[s] || source_change)) ||
-           (active_next[j] != link_active[s][j]));
+          ((link_active[s][j] && source_change) || (active_next[j] != link_active[s][j]));
+
+      assign own_set[j] = link_valid[s][j] && !add_here && !link_drop[j] && link_active[s][j] &&
+          own_change[s];
 
       assign mark_next[j] = !(add_here || link_drop[j] || slot_init[s]) &&
           ((link_mark[s][j] && !marks_clear) || mark_set[j]);
@@ -408,7 +415,19 @@ module hsm_implied
       end
     end
 
+    assign own_mark_next = !(slot_init[s] || free_now) &&
+        ((own_touched[s] && !marks_clear) || own_set[0] || own_set[1]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        own_touched[s] <= 1'b0;
+      end else if (own_touched[s] != own_mark_next) begin
+        own_touched[s] <= own_mark_next;
+      end
+    end
+
     assign mark_next_any[s] = mark_next[0] || mark_next[1];
+    assign own_next[s] = own_mark_next;
     assign slot_free[s] = free_now;
     assign touched[s] = link_mark[s][0] || link_mark[s][1];
 
@@ -644,7 +663,7 @@ module hsm_implied
   // Dirty flag
   // ==========================================================================
 
-  assign dirty_next = |mark_next_any;
+  assign dirty_next = (|mark_next_any) || (|own_next);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -682,6 +701,7 @@ module hsm_implied
       .fetch_update_side (fetch_update_side),
       .fetch_update_value(fetch_update_value),
       .touched           (touched),
+      .own_touched       (own_touched),
       .slot_init         (slot_init),
       .slot_local        (slot_local),
       .slot_used         (slot_used),
@@ -691,14 +711,11 @@ module hsm_implied
       .best_known        (best_known),
       .total_known       (total_known),
       .total             (total),
-      .link_valid        (link_valid),
-      .link_active       (link_active),
       .link_front        (link_front),
-      .link_offset       (link_offset),
-      .copy_a            (copy_a),
-      .copy_b            (copy_b),
       .link_a_slot       (link_a_slot),
       .link_b_slot       (link_b_slot),
+      .link_ok           (link_ok),
+      .link_level        (link_level),
       .marks_clear       (marks_clear),
       .busy              (tops_busy)
   );

@@ -51,9 +51,25 @@ module hsm_implied_chk
   assert property (@(posedge clk) disable iff (!rst_n) cfg_relation |-> cfg_idle && !busy)
   else $error("relation write while the unit is busy");
 
+  // The step is busy from its tops_start cycle
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) tops_start |-> tops_owns && !busy)
+  assert property (@(posedge clk) disable iff (!rst_n) tops_start |-> tops_owns && !$past(busy))
   else $error("tops step started while one runs or without the book");
+
+  // The unit must have seen every write before the step starts
+  logic [1:0] recent_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recent_write <= '0;
+    end else begin
+      recent_write <= {recent_write[0], book_write};
+    end
+  end
+
+  a_start_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) tops_start |-> recent_write == '0)
+  else $error("tops step started over a book write the unit has not seen");
 
   a_owned :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> tops_owns)

@@ -10,66 +10,63 @@ module hsm_implied_tops
     parameter int SLOT_INDEX_W = RELATION_SLOT_W,
     parameter int LINKS = 2
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            go,
-    input  logic                            tops_start,
-    input  logic                            tops_owns,
-    output logic                            tops_done,
-    output logic                            tops_emit,
-    output event_t                          tops_evt,
-    output logic                            fetch_read,
-    output logic        [LOCAL_INSTR_W-1:0] fetch_instr,
-    output logic                            fetch_side,
-    output logic        [      LEVEL_W-1:0] fetch_level,
-    input  best_t                           book_best_buy,
-    input  best_t                           book_best_sell,
-    output logic                            fetch_update,
-    output logic        [LOCAL_INSTR_W-1:0] fetch_update_instr,
-    output logic                            fetch_update_side,
-    output best_t                           fetch_update_value,
-    input  logic        [        SLOTS-1:0] touched,
-    input  logic        [        SLOTS-1:0] slot_init,
-    input  logic        [LOCAL_INSTR_W-1:0] slot_local        [SLOTS],
-    input  logic        [      INSTR_W-1:0] slot_instrument   [SLOTS],
-    input  best_t                           best              [SLOTS][    2],
-    input  logic                            best_known        [SLOTS][    2],
-    input  logic                            total_known       [SLOTS][    2],
-    input  logic        [      TOTAL_W-1:0] total             [SLOTS][    2],
-    input  logic                            link_valid        [SLOTS][LINKS],
-    input  logic                            link_active       [SLOTS][LINKS],
-    input  logic                            link_front        [SLOTS][LINKS],
-    input  logic signed [ REL_OFFSET_W-1:0] link_offset       [SLOTS][LINKS],
-    input  best_t                           copy_a            [SLOTS][LINKS][2],
-    input  best_t                           copy_b            [SLOTS][LINKS][2],
-    input  logic        [ SLOT_INDEX_W-1:0] link_a_slot       [SLOTS][LINKS],
-    input  logic        [ SLOT_INDEX_W-1:0] link_b_slot       [SLOTS][LINKS],
-    input  logic                            slot_used         [SLOTS],
-    input  logic        [ SLOT_INDEX_W-1:0] rank              [SLOTS],
-    output logic                            marks_clear,
-    output logic                            busy
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       go,
+    input  logic                       tops_start,
+    input  logic                       tops_owns,
+    output logic                       tops_done,
+    output logic                       tops_emit,
+    output event_t                     tops_evt,
+    output logic                       fetch_read,
+    output logic   [LOCAL_INSTR_W-1:0] fetch_instr,
+    output logic                       fetch_side,
+    output logic   [      LEVEL_W-1:0] fetch_level,
+    input  best_t                      book_best_buy,
+    input  best_t                      book_best_sell,
+    output logic                       fetch_update,
+    output logic   [LOCAL_INSTR_W-1:0] fetch_update_instr,
+    output logic                       fetch_update_side,
+    output best_t                      fetch_update_value,
+    input  logic   [        SLOTS-1:0] touched,
+    input  logic   [        SLOTS-1:0] own_touched,
+    input  logic   [        SLOTS-1:0] slot_init,
+    input  logic   [LOCAL_INSTR_W-1:0] slot_local        [SLOTS],
+    input  logic   [      INSTR_W-1:0] slot_instrument   [SLOTS],
+    input  best_t                      best              [SLOTS][    2],
+    input  logic                       best_known        [SLOTS][    2],
+    input  logic                       total_known       [SLOTS][    2],
+    input  logic   [      TOTAL_W-1:0] total             [SLOTS][    2],
+    input  logic                       link_front        [SLOTS][LINKS],
+    input  logic   [ SLOT_INDEX_W-1:0] link_a_slot       [SLOTS][LINKS],
+    input  logic   [ SLOT_INDEX_W-1:0] link_b_slot       [SLOTS][LINKS],
+    input  logic                       link_ok           [SLOTS][LINKS][2],
+    input  logic   [      LEVEL_W-1:0] link_level        [SLOTS][LINKS][2],
+    input  logic                       slot_used         [SLOTS],
+    input  logic   [ SLOT_INDEX_W-1:0] rank              [SLOTS],
+    output logic                       marks_clear,
+    output logic                       busy
 );
 
   localparam int SIDES = 2 * SLOTS;
   localparam int SIDE_INDEX_W = SLOT_INDEX_W + 1;
-  localparam int QUEUE_DEPTH = 16;
+  localparam int QUEUE_DEPTH = 8;
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int COUNT_W = QUEUE_W + 1;
-  localparam int SUM_W = LEVEL_W + 6;
 
+  // The checker bind names the lookup state by its value, 2
   typedef enum logic [2:0] {
     T_IDLE,
-    T_FETCH_PICK,
+    T_FETCH,
     T_FETCH_LOOK,
-    T_FETCH_WRITE,
-    T_FETCH_READ,
-    T_FETCH_DATA,
-    T_PICK,
-    T_FINISH
+    T_SETTLE,
+    T_PICK
   } tops_state_e;
 
   tops_state_e state;
   tops_state_e state_next;
+  logic        starting;
+  logic        idle_load;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -79,161 +76,217 @@ module hsm_implied_tops
     end
   end
 
-  assign busy = state != T_IDLE;
+  // The first fetch and the first slot are picked in every idle cycle, so
+  // the step does work from its tops_start cycle. This relies on the command
+  // engine starting the step only once the unit has seen every book change,
+  // when marks and known flags no longer move.
+  assign starting  = (state == T_IDLE) && tops_start && tops_owns;
+  assign idle_load = (state == T_IDLE) && !starting;
+  assign busy      = (state != T_IDLE) || starting;
 
   // ==========================================================================
   // Source fetch
   // ==========================================================================
 
+  // One side is issued a cycle: its best is written to the unit when it was
+  // unknown, and its level is read when the best is valid. A lookup gives
+  // both sides of an instrument, so the second side of the same slot needs
+  // no lookup of its own.
   logic  [       SIDES-1:0] need;
-  logic                     need_found;
-  logic  [SIDE_INDEX_W-1:0] need_index;
-  best_t                    looked;
+  logic  [       SIDES-1:0] fetch_left;
+  logic  [       SIDES-1:0] fetch_taken;
+  logic  [       SIDES-1:0] fetch_pool;
+  logic                     fetch_valid;
+  logic  [SIDE_INDEX_W-1:0] fetch_index;
+  logic                     fetch_known;
+  logic                     fetch_look;
+  logic                     fetch_issue;
+  logic                     fetch_load;
+  logic                     look_capture;
+  logic                     look_done;
+  logic  [SLOT_INDEX_W-1:0] look_slot;
+  best_t                    looked       [2];
+  best_t                    issue_value;
+
+  logic                     next_found;
+  logic  [SIDE_INDEX_W-1:0] next_index;
+  logic  [SLOT_INDEX_W-1:0] next_slot;
+  logic                     next_side;
+  logic                     next_known;
+  logic                     next_looked;
+  logic                     next_look;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_need
     for (genvar d = 0; d < 2; d++) begin : g_side
-      assign need[2*s+d] = touched[s] &&
+      assign need[2*s+d] = slot_used[s] && (touched[s] || own_touched[s]) &&
           (!best_known[s][d] || (best[s][d].valid && !total_known[s][d]));
     end
   end
+
+  assign fetch_taken = SIDES'(fetch_valid) << fetch_index;
+  assign fetch_pool  = idle_load ? need : (fetch_left & ~fetch_taken);
 
   hsm_lane_find #(
       .WIDTH  (SIDES),
       .HIGHEST(1'b0)
   ) u_need_find (
-      .bits (need),
-      .found(need_found),
-      .index(need_index)
+      .bits (fetch_pool),
+      .found(next_found),
+      .index(next_index)
   );
 
+  assign next_slot    = next_index[SIDE_INDEX_W-1:1];
+  assign next_side    = next_index[0];
+  assign next_known   = best_known[next_slot][next_side];
+  assign next_looked  = look_done && !idle_load && (look_slot == next_slot);
+  assign next_look    = !next_known && !next_looked;
+
+  assign fetch_issue  = fetch_valid && !fetch_look && (starting || (state == T_FETCH));
+  assign fetch_load   = (idle_load && (next_found || fetch_valid)) || fetch_issue;
+  assign look_capture = state == T_FETCH_LOOK;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid <= 1'b0;
+      fetch_look  <= 1'b0;
+      fetch_left  <= '0;
+    end else if (fetch_load) begin
+      fetch_valid <= next_found;
+      fetch_look  <= next_found && next_look;
+      fetch_left  <= fetch_pool;
+    end else if (look_capture) begin
+      fetch_look <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_load && next_found) begin
+      fetch_index <= next_index;
+      fetch_known <= next_known;
+    end
+  end
+
+  // The read level comes from flops, never from the lookup of its own cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetch_instr <= '0;
       fetch_side  <= 1'b0;
-    end else if ((state == T_FETCH_PICK) && need_found) begin
-      fetch_instr <= slot_local[need_index[SIDE_INDEX_W-1:1]];
-      fetch_side  <= need_index[0];
+      fetch_level <= '0;
+    end else if (fetch_load && next_found) begin
+      fetch_instr <= slot_local[next_slot];
+      fetch_side  <= next_side;
+      fetch_level <= next_known ? best[next_slot][next_side].level : looked[next_side].level;
+    end else if (look_capture) begin
+      fetch_level <= fetch_side ? book_best_sell.level : book_best_buy.level;
     end
   end
 
-  // The lookup result and the read level are held one cycle, so neither the
-  // best lookup nor the slot select reaches the snoop or the bank address.
-  // A side whose best is known reads its level at once.
   always_ff @(posedge clk) begin
-    if (state == T_FETCH_LOOK) begin
-      looked <= fetch_side ? book_best_sell : book_best_buy;
+    if (look_capture) begin
+      looked[0] <= book_best_buy;
+      looked[1] <= book_best_sell;
+      look_slot <= fetch_index[SIDE_INDEX_W-1:1];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetch_level <= '0;
-    end else if ((state == T_FETCH_PICK) && need_found &&
-                 best_known[need_index[SIDE_INDEX_W-1:1]][need_index[0]]) begin
-      fetch_level <= best[need_index[SIDE_INDEX_W-1:1]][need_index[0]].level;
-    end else if ((state == T_FETCH_WRITE) && looked.valid) begin
-      fetch_level <= looked.level;
+      look_done <= 1'b0;
+    end else if (look_capture || (idle_load && look_done)) begin
+      look_done <= look_capture;
     end
   end
 
-  assign fetch_update       = state == T_FETCH_WRITE;
+  assign issue_value        = looked[fetch_side];
+  assign fetch_update       = fetch_issue && !fetch_known;
   assign fetch_update_instr = fetch_instr;
   assign fetch_update_side  = fetch_side;
-  assign fetch_update_value = looked;
-  assign fetch_read         = state == T_FETCH_READ;
+  assign fetch_update_value = issue_value;
+  assign fetch_read         = fetch_issue && (fetch_known || issue_value.valid);
 
   // ==========================================================================
-  // Order of the touched instruments
+  // Slot pick
   // ==========================================================================
 
-  // The touched slots are laid out by rank when the fetch ends, and every
-  // other cycle a pick takes the lowest rank left. The rank is the position
-  // of the slot's instrument number among the used slots.
-  logic [       SLOTS-1:0] rank_hot       [SLOTS];
-  logic [       SLOTS-1:0] by_rank;
+  // The marked slots are kept by rank, the position of the slot's instrument
+  // number among the used slots, and the lowest rank left is the head. The
+  // head is read in the cycle after its pick, and the next pick leaves the
+  // head out.
+  logic [       SLOTS-1:0] rank_hot    [SLOTS];
+  logic [       SLOTS-1:0] marked_rank;
   logic [       SLOTS-1:0] remaining;
-  logic [       SLOTS-1:0] remaining_next;
-  logic                    remaining_any;
-  logic [SLOT_INDEX_W-1:0] lowest_rank;
-  logic                    rank_load;
-  logic                    pick_take;
-  logic                    pick_wait;
-  logic                    picked_valid;
-  logic [SLOT_INDEX_W-1:0] picked_rank;
-  logic [       SLOTS-1:0] picked_hit;
-  logic [SLOT_INDEX_W-1:0] picked_slot;
+  logic [       SLOTS-1:0] head_hot;
+  logic [       SLOTS-1:0] pick_pool;
+  logic                    pick_found;
+  logic [SLOT_INDEX_W-1:0] pick_rank;
+  logic [       SLOTS-1:0] pick_hit;
+  logic [SLOT_INDEX_W-1:0] pick_slot;
+  logic                    pick_load;
+  logic                    head_valid;
+  logic [SLOT_INDEX_W-1:0] head_rank;
+  logic [SLOT_INDEX_W-1:0] head_slot;
+  logic                    piping;
+  logic                    advance;
   logic                    queue_room;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_rank
-    assign rank_hot[s]   = slot_used[s] ? (SLOTS'(1) << rank[s]) : '0;
-    assign picked_hit[s] = slot_used[s] && (rank[s] == picked_rank);
+    assign rank_hot[s] = slot_used[s] ? (SLOTS'(1) << rank[s]) : '0;
+    assign pick_hit[s] = slot_used[s] && (rank[s] == pick_rank);
   end
 
   always_comb begin
-    by_rank = '0;
+    marked_rank = '0;
     for (int s = 0; s < SLOTS; s++) begin
       if (touched[s]) begin
-        by_rank = by_rank | rank_hot[s];
+        marked_rank = marked_rank | rank_hot[s];
       end
     end
   end
 
+  assign head_hot  = SLOTS'(head_valid) << head_rank;
+  assign pick_pool = idle_load ? marked_rank : (remaining & ~head_hot);
+
   hsm_lane_find #(
       .WIDTH  (SLOTS),
       .HIGHEST(1'b0)
-  ) u_lowest_find (
-      .bits (remaining),
-      .found(remaining_any),
-      .index(lowest_rank)
+  ) u_pick_find (
+      .bits (pick_pool),
+      .found(pick_found),
+      .index(pick_rank)
   );
-
-  assign rank_load = (state == T_FETCH_PICK) && !need_found;
-  assign pick_take = (state == T_PICK) && remaining_any && !pick_wait && queue_room;
-
-  always_comb begin
-    remaining_next = remaining;
-    if (rank_load) begin
-      remaining_next = by_rank;
-    end else if (pick_take) begin
-      remaining_next[lowest_rank] = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      remaining <= '0;
-    end else if (remaining != remaining_next) begin
-      remaining <= remaining_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pick_wait    <= 1'b0;
-      picked_valid <= 1'b0;
-    end else if (pick_take || pick_wait || picked_valid) begin
-      pick_wait    <= pick_take;
-      picked_valid <= pick_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pick_take) begin
-      picked_rank <= lowest_rank;
-    end
-  end
 
   // Every used slot has a rank of its own, so the found flag is not needed
   /* verilator lint_off PINCONNECTEMPTY */
   hsm_lane_find #(
       .WIDTH  (SLOTS),
       .HIGHEST(1'b0)
-  ) u_picked_find (
-      .bits (picked_hit),
+  ) u_slot_find (
+      .bits (pick_hit),
       .found(),
-      .index(picked_slot)
+      .index(pick_slot)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  assign piping    = (state == T_PICK) || (starting && !fetch_valid);
+  assign advance   = piping && head_valid && queue_room;
+  assign pick_load = (idle_load && (pick_found || head_valid)) || advance;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      remaining  <= '0;
+      head_valid <= 1'b0;
+    end else if (pick_load) begin
+      remaining  <= pick_pool;
+      head_valid <= pick_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_load && pick_found) begin
+      head_rank <= pick_rank;
+      head_slot <= pick_slot;
+    end
+  end
 
   // ==========================================================================
   // Top computation
@@ -245,178 +298,127 @@ module hsm_implied_tops
     logic [TOTAL_W-1:0] quantity;
   } top_value_t;
 
-  logic                           item_valid;
-  logic        [SLOT_INDEX_W-1:0] item_slot;
-  logic                           item_side;
-  logic                           second_due;
-  logic        [SLOT_INDEX_W-1:0] second_slot;
+  // Source totals of the head, both sides and both relations
+  logic                    source_valid;
+  logic [SLOT_INDEX_W-1:0] source_slot;
+  logic                    source_ok    [LINKS][2];
+  logic [     LEVEL_W-1:0] source_level [LINKS][2];
+  logic [     TOTAL_W-1:0] source_qty_a [LINKS][2];
+  logic [     TOTAL_W-1:0] source_qty_b [LINKS][2];
 
-  logic                           read_valid;
-  logic        [SLOT_INDEX_W-1:0] read_slot;
-  logic                           read_side;
-  logic                           read_usable [LINKS];
-  logic                           read_front  [LINKS];
-  logic signed [REL_OFFSET_W-1:0] read_offset [LINKS];
-  best_t                          read_a      [LINKS];
-  best_t                          read_b      [LINKS];
-  logic        [     TOTAL_W-1:0] read_qty_a  [LINKS];
-  logic        [     TOTAL_W-1:0] read_qty_b  [LINKS];
-
-  logic                           min_valid;
-  logic        [SLOT_INDEX_W-1:0] min_slot;
-  logic                           min_side;
-  logic                           min_ok      [LINKS];
-  logic        [     LEVEL_W-1:0] min_level   [LINKS];
-  logic        [     TOTAL_W-1:0] link_qty    [LINKS];
-
-  logic                           top_valid;
-  logic        [SLOT_INDEX_W-1:0] top_slot;
-  logic                           top_side;
-  top_value_t                     top_value;
-  top_value_t                     top_next;
-
-  top_value_t                     last        [SLOTS] [2];
-  logic                           top_changed;
-
-  logic        [     COUNT_W-1:0] in_flight;
-  logic        [     COUNT_W-1:0] queue_count;
-
-  assign in_flight = COUNT_W'({picked_valid, 1'b0}) + COUNT_W'(item_valid) +
-      COUNT_W'(second_due) + COUNT_W'(read_valid) + COUNT_W'(min_valid) + COUNT_W'(top_valid);
-  assign queue_room = (queue_count + in_flight) <= COUNT_W'(QUEUE_DEPTH - 2);
-
-  // Each pick gives its bid in the first cycle and its ask in the next
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      item_valid <= 1'b0;
-      second_due <= 1'b0;
-    end else if (picked_valid || item_valid || second_due) begin
-      item_valid <= picked_valid || second_due;
-      second_due <= picked_valid;
+      source_valid <= 1'b0;
+    end else if (source_valid != advance) begin
+      source_valid <= advance;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (picked_valid || second_due) begin
-      item_slot <= picked_valid ? picked_slot : second_slot;
-      item_side <= second_due ? SIDE_SELL : SIDE_BUY;
-    end
+  // Source B is on the target side for a front leg, else on the other side
+  logic [TOTAL_W-1:0] head_a_total[LINKS] [2];
+  logic [TOTAL_W-1:0] head_b_total[LINKS] [2];
+  logic               head_front  [LINKS];
+
+  for (genvar j = 0; j < LINKS; j++) begin : g_head
+    assign head_a_total[j] = total[link_a_slot[head_slot][j]];
+    assign head_b_total[j] = total[link_b_slot[head_slot][j]];
+    assign head_front[j]   = link_front[head_slot][j];
   end
 
   always_ff @(posedge clk) begin
-    if (picked_valid) begin
-      second_slot <= picked_slot;
-    end
-  end
-
-  // Source totals
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_valid <= 1'b0;
-    end else if (read_valid != item_valid) begin
-      read_valid <= item_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (item_valid) begin
-      read_slot <= item_slot;
-      read_side <= item_side;
+    if (advance) begin
+      source_slot <= head_slot;
       for (int j = 0; j < LINKS; j++) begin
-        read_usable[j] <= link_valid[item_slot][j] && link_active[item_slot][j];
-        read_front[j] <= link_front[item_slot][j];
-        read_offset[j] <= link_offset[item_slot][j];
-        read_a[j] <= copy_a[item_slot][j][item_side];
-        read_b[j] <= copy_b[item_slot][j][link_front[item_slot][j]?item_side : !item_side];
-        read_qty_a[j] <= total[link_a_slot[item_slot][j]][item_side];
-        read_qty_b[j]  <= total[link_b_slot[item_slot][j]][link_front[item_slot][j] ?
-                                                           item_side : !item_side];
+        for (int d = 0; d < 2; d++) begin
+          source_ok[j][d]    <= link_ok[head_slot][j][d];
+          source_level[j][d] <= link_level[head_slot][j][d];
+          source_qty_a[j][d] <= head_a_total[j][d];
+          source_qty_b[j][d] <= head_b_total[j][head_front[j]?d : 1-d];
+        end
       end
     end
   end
 
-  // Price and quantity of each relation, formed as for the candidates
-  logic                    price_ok [LINKS];
-  logic signed [SUM_W-1:0] price_sum[LINKS];
+  // Better price of two relations, quantities summed at equal price. The
+  // four sums of the smaller totals are formed beside their compares, to
+  // keep the sum out of the compare path.
+  top_value_t top_next[2];
 
-  always_comb begin
-    for (int j = 0; j < LINKS; j++) begin
-      if (read_front[j]) begin
-        price_sum[j] = $signed({6'd0, read_a[j].level}) + $signed({6'd0, read_b[j].level}) -
-            SUM_W'(read_offset[j]);
-      end else begin
-        price_sum[j] = $signed({6'd0, read_a[j].level}) - $signed({6'd0, read_b[j].level}) +
-            SUM_W'(read_offset[j]);
+  for (genvar d = 0; d < 2; d++) begin : g_top
+    logic               a_less        [LINKS];
+    logic [TOTAL_W-1:0] link_qty      [LINKS];
+    logic [TOTAL_W-1:0] both_qty      [    2] [2];
+    logic               second_better;
+
+    for (genvar j = 0; j < LINKS; j++) begin : g_link
+      assign a_less[j]   = source_qty_a[j][d] < source_qty_b[j][d];
+      assign link_qty[j] = a_less[j] ? source_qty_a[j][d] : source_qty_b[j][d];
+    end
+
+    assign both_qty[0][0] = source_qty_b[0][d] + source_qty_b[1][d];
+    assign both_qty[0][1] = source_qty_b[0][d] + source_qty_a[1][d];
+    assign both_qty[1][0] = source_qty_a[0][d] + source_qty_b[1][d];
+    assign both_qty[1][1] = source_qty_a[0][d] + source_qty_a[1][d];
+
+    assign second_better = (d == SIDE_BUY) ? (source_level[1][d] > source_level[0][d]) :
+        (source_level[1][d] < source_level[0][d]);
+
+    always_comb begin
+      top_next[d] = '0;
+      if (source_ok[0][d] && source_ok[1][d] && (source_level[0][d] == source_level[1][d])) begin
+        top_next[d] = '{
+            exists: 1'b1,
+            level: source_level[0][d],
+            quantity: both_qty[a_less[0]][a_less[1]]
+        };
+      end else if (source_ok[1][d] && (!source_ok[0][d] || second_better)) begin
+        top_next[d] = '{exists: 1'b1, level: source_level[1][d], quantity: link_qty[1]};
+      end else if (source_ok[0][d]) begin
+        top_next[d] = '{exists: 1'b1, level: source_level[0][d], quantity: link_qty[0]};
       end
-      price_ok[j] = read_usable[j] && read_a[j].valid && read_b[j].valid &&
-          (price_sum[j][SUM_W-1:LEVEL_W] == '0);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      min_valid <= 1'b0;
-    end else if (min_valid != read_valid) begin
-      min_valid <= read_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_valid) begin
-      min_slot <= read_slot;
-      min_side <= read_side;
-      for (int j = 0; j < LINKS; j++) begin
-        min_ok[j]    <= price_ok[j];
-        min_level[j] <= price_sum[j][LEVEL_W-1:0];
-        link_qty[j]  <= (read_qty_a[j] < read_qty_b[j]) ? read_qty_a[j] : read_qty_b[j];
-      end
-    end
-  end
-
-  // Better price of two relations, quantities summed at equal price
-  logic second_better;
-
-  assign second_better = (min_side == SIDE_BUY) ? (min_level[1] > min_level[0]) :
-      (min_level[1] < min_level[0]);
-
-  always_comb begin
-    top_next = '0;
-    if (min_ok[0] && min_ok[1] && (min_level[0] == min_level[1])) begin
-      top_next = '{exists: 1'b1, level: min_level[0], quantity: link_qty[0] + link_qty[1]};
-    end else if (min_ok[1] && (!min_ok[0] || second_better)) begin
-      top_next = '{exists: 1'b1, level: min_level[1], quantity: link_qty[1]};
-    end else if (min_ok[0]) begin
-      top_next = '{exists: 1'b1, level: min_level[0], quantity: link_qty[0]};
-    end
-  end
+  // Tops and the last published ones. A slot is read once a step, so the
+  // last top read here is never the one written in the same cycle.
+  logic                          top_valid;
+  logic       [SLOT_INDEX_W-1:0] top_slot;
+  logic       [     INSTR_W-1:0] top_instrument;
+  top_value_t                    top_value      [    2];
+  top_value_t                    top_last       [    2];
+  top_value_t                    last           [SLOTS] [2];
+  logic                          top_changed    [    2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       top_valid <= 1'b0;
-    end else if (top_valid != min_valid) begin
-      top_valid <= min_valid;
+    end else if (top_valid != source_valid) begin
+      top_valid <= source_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (min_valid) begin
-      top_slot  <= min_slot;
-      top_side  <= min_side;
-      top_value <= top_next;
+    if (source_valid) begin
+      top_slot       <= source_slot;
+      top_instrument <= slot_instrument[source_slot];
+      for (int d = 0; d < 2; d++) begin
+        top_value[d] <= top_next[d];
+        top_last[d]  <= last[source_slot][d];
+      end
     end
   end
 
-  // Last published tops
-  assign top_changed = top_valid && (top_value != last[top_slot][top_side]);
+  for (genvar d = 0; d < 2; d++) begin : g_changed
+    assign top_changed[d] = top_valid && (top_value[d] != top_last[d]);
+  end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_last
     for (genvar d = 0; d < 2; d++) begin : g_side
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           last[s][d] <= '0;
-        end else if (slot_init[s] ||
-                     (top_changed && (top_slot == SLOT_INDEX_W'(s)) && (top_side == 1'(d)))) begin
-          last[s][d] <= slot_init[s] ? '0 : top_value;
+        end else if (slot_init[s] || (top_changed[d] && (top_slot == SLOT_INDEX_W'(s)))) begin
+          last[s][d] <= slot_init[s] ? '0 : top_value[d];
         end
       end
     end
@@ -426,35 +428,62 @@ module hsm_implied_tops
   // Event queue
   // ==========================================================================
 
-  implied_top_t                queue      [QUEUE_DEPTH];
+  // The changed tops of a slot are paired with the queued ones and leave in
+  // the same cycle when go allows. The rest wait in the queue. A new head
+  // is read only while the queue has room for every top in flight.
+  implied_top_t                queue       [QUEUE_DEPTH];
   logic          [QUEUE_W-1:0] queue_head;
   logic          [QUEUE_W-1:0] queue_tail;
+  logic          [COUNT_W-1:0] queue_count;
+  implied_top_t                new_top     [          2];
+  implied_top_t                new_first;
+  logic          [        1:0] new_count;
+  logic          [COUNT_W-1:0] available;
+  logic          [COUNT_W-1:0] in_flight;
   logic                        finishing;
   logic          [        1:0] pop_count;
+  logic          [        1:0] pop_queue;
+  logic          [        1:0] pop_new;
+  logic          [        1:0] push_count;
   implied_pair_t               pair;
 
-  assign finishing = (state == T_FINISH) && (in_flight == '0) && !top_changed;
+  for (genvar d = 0; d < 2; d++) begin : g_new
+    assign new_top[d] = '{
+            quantity: top_value[d].quantity,
+            level: top_value[d].level,
+            exists: top_value[d].exists,
+            side: 1'(d),
+            instrument: top_instrument
+        };
+  end
+
+  assign new_first  = top_changed[SIDE_BUY] ? new_top[SIDE_BUY] : new_top[SIDE_SELL];
+  assign new_count  = 2'(top_changed[SIDE_BUY]) + 2'(top_changed[SIDE_SELL]);
+  assign available  = queue_count + COUNT_W'(new_count);
+  assign finishing  = (state == T_PICK) && !head_valid && !source_valid;
+  assign in_flight  = COUNT_W'({source_valid, 1'b0}) + COUNT_W'({top_valid, 1'b0});
+  assign queue_room = (queue_count + in_flight) <= COUNT_W'(QUEUE_DEPTH - 2);
 
   always_comb begin
     pop_count = 2'd0;
     if (tops_owns && go) begin
-      if (queue_count >= COUNT_W'(2)) begin
+      if (available >= COUNT_W'(2)) begin
         pop_count = 2'd2;
-      end else if (finishing && (queue_count == COUNT_W'(1))) begin
+      end else if (finishing && (available == COUNT_W'(1))) begin
         pop_count = 2'd1;
       end
     end
+    pop_queue  = (queue_count >= COUNT_W'(pop_count)) ? pop_count : queue_count[1:0];
+    pop_new    = pop_count - pop_queue;
+    push_count = new_count - pop_new;
   end
 
   always_ff @(posedge clk) begin
-    if (top_changed) begin
-      queue[queue_tail] <= '{
-          quantity: top_value.quantity,
-          level: top_value.level,
-          exists: top_value.exists,
-          side: top_side,
-          instrument: slot_instrument[top_slot]
-      };
+    if (push_count != 2'd0) begin
+      queue[queue_tail] <= (pop_new == 2'd0) ? new_first : new_top[SIDE_SELL];
+    end
+    if (push_count == 2'd2) begin
+      queue[queue_tail+QUEUE_W'(1)] <= new_top[SIDE_SELL];
     end
   end
 
@@ -463,57 +492,71 @@ module hsm_implied_tops
       queue_head  <= '0;
       queue_tail  <= '0;
       queue_count <= '0;
-    end else if (top_changed || (pop_count != 2'd0)) begin
-      queue_head  <= queue_head + QUEUE_W'(pop_count);
-      queue_tail  <= queue_tail + QUEUE_W'(top_changed);
-      queue_count <= queue_count + COUNT_W'(top_changed) - COUNT_W'(pop_count);
+    end else if ((push_count != 2'd0) || (pop_queue != 2'd0)) begin
+      queue_head  <= queue_head + QUEUE_W'(pop_queue);
+      queue_tail  <= queue_tail + QUEUE_W'(push_count);
+      queue_count <= queue_count + COUNT_W'(push_count) - COUNT_W'(pop_queue);
     end
   end
 
-  assign pair.first  = queue[queue_head];
-  assign pair.two    = pop_count == 2'd2;
-  assign pair.second = (pop_count == 2'd2) ? queue[queue_head+QUEUE_W'(1)] : '0;
+  always_comb begin
+    pair       = '0;
+    pair.first = (queue_count != '0) ? queue[queue_head] : new_first;
+    if (pop_count == 2'd2) begin
+      pair.two = 1'b1;
+      if (queue_count >= COUNT_W'(2)) begin
+        pair.second = queue[queue_head+QUEUE_W'(1)];
+      end else if (queue_count == COUNT_W'(1)) begin
+        pair.second = new_first;
+      end else begin
+        pair.second = new_top[SIDE_SELL];
+      end
+    end
+  end
 
-  assign tops_emit   = pop_count != 2'd0;
-  assign tops_evt    = implied_top_event(pair, 1'b0);
+  assign tops_emit = pop_count != 2'd0;
+  assign tops_evt  = implied_top_event(pair, 1'b0);
 
   // ==========================================================================
   // Step control
   // ==========================================================================
 
+  // A fetch that reads leaves one cycle for its data to reach the totals
+  // before the first head is read
+  tops_state_e after_issue;
+
   always_comb begin
-    state_next  = state;
-    tops_done   = 1'b0;
-    marks_clear = 1'b0;
+    if (next_found) begin
+      after_issue = next_look ? T_FETCH_LOOK : T_FETCH;
+    end else begin
+      after_issue = fetch_read ? T_SETTLE : T_PICK;
+    end
+  end
+
+  assign tops_done = (state == T_PICK) && !head_valid && !source_valid && !top_valid &&
+      (queue_count == '0);
+  assign marks_clear = tops_done;
+
+  always_comb begin
+    state_next = state;
     case (state)
       T_IDLE: begin
-        if (tops_start && tops_owns) begin
-          state_next = T_FETCH_PICK;
+        if (starting) begin
+          if (!fetch_valid) begin
+            state_next = T_PICK;
+          end else if (fetch_look) begin
+            state_next = T_FETCH_LOOK;
+          end else begin
+            state_next = after_issue;
+          end
         end
       end
-      T_FETCH_PICK: begin
-        if (!need_found) begin
-          state_next = T_PICK;
-        end else if (!best_known[need_index[SIDE_INDEX_W-1:1]][need_index[0]]) begin
-          state_next = T_FETCH_LOOK;
-        end else begin
-          state_next = T_FETCH_READ;
-        end
-      end
-      T_FETCH_LOOK:  state_next = T_FETCH_WRITE;
-      T_FETCH_WRITE: state_next = looked.valid ? T_FETCH_READ : T_FETCH_PICK;
-      T_FETCH_READ:  state_next = T_FETCH_DATA;
-      T_FETCH_DATA:  state_next = T_FETCH_PICK;
-      T_PICK: begin
-        if (!remaining_any) begin
-          state_next = T_FINISH;
-        end
-      end
+      T_FETCH:      state_next = after_issue;
+      T_FETCH_LOOK: state_next = T_FETCH;
+      T_SETTLE:     state_next = T_PICK;
       default: begin
-        if (finishing && (queue_count == '0)) begin
-          tops_done   = 1'b1;
-          marks_clear = 1'b1;
-          state_next  = T_IDLE;
+        if (tops_done) begin
+          state_next = T_IDLE;
         end
       end
     endcase

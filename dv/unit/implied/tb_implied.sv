@@ -14,6 +14,16 @@ module tb_implied
   localparam int CFG_SPACING = 8;
   localparam int BEST_W = $bits(best_t);
 
+  // The command engine starts a step only once the unit has seen every
+  // change: a write shows after CAND_LATENCY cycles, a read one cycle later,
+  // and the engine decides a cycle before the start
+  localparam int START_AFTER_WRITE = CAND_LATENCY + 1;
+  localparam int START_AFTER_READ = CAND_LATENCY + 2;
+
+  // Step budgets of the strip case at full go
+  localparam int STEP_BUDGET = 8;
+  localparam int STEP_BUDGET_FETCH = 10;
+
   logic          clk = 1'b0;
   logic          rst_n = 1'b0;
 
@@ -40,11 +50,17 @@ module tb_implied
       .quiet       (quiet)
   );
 
+  // Cycle of the last change, for the start of a tops step
+  longint cycle_now = 0;
+  longint last_write_at = -100;
+  longint last_read_at = -100;
+
   // The clock is stepped by the test, so that the combinational outputs can
   // be probed for many instruments between two edges
   task automatic tick();
     #1 clk = 1'b1;
     #1 clk = 1'b0;
+    cycle_now++;
   endtask
 
   int errors = 0;
@@ -394,6 +410,8 @@ module tb_implied
       book.read_level    = LEVEL_W'(c.read_level);
       made               = c.read || (c.read_occupied && c.row_occupied);
     end
+    if (c.best_write || c.level_write) last_write_at = cycle_now;
+    if (made) last_read_at = cycle_now;
     finish_cycle(made, made ? level_total[c.read_instr][c.read_side][c.read_level] : 0);
   endtask
 
@@ -534,6 +552,7 @@ module tb_implied
     cfg_rel.back_base    = PRICE_W'(base_of[back]);
     cfg_rel.offset       = REL_OFFSET_W'(offset);
     cfg_relation         = 1'b1;
+    last_write_at        = cycle_now;
     if (trace)
       $display("%0t relation %b %0d %0d %0d offset %0d", $time, add, spread, front, back, offset);
     if (add) begin
@@ -573,6 +592,7 @@ module tb_implied
     port.phase_open  = open;
     if (holds_slot(instr)) open_of[instr] = open;
     if (trace) $display("%0t phase %0d %b", $time, instr, open);
+    last_write_at = cycle_now;
     drive(c);
     port.phase_write = 1'b0;
     port.phase_instr = LOCAL_INSTR_W'($urandom);
@@ -717,6 +737,10 @@ module tb_implied
     bit     done = 1'b0;
     int     index = 0;
     cycle_t c;
+    while (cycle_now - last_write_at < START_AFTER_WRITE ||
+           cycle_now - last_read_at < START_AFTER_READ) begin
+      drive(no_cycle());
+    end
     expected_step();
     if (trace) $display("%0t tops step, dirty %b expected %b", $time, port.dirty, expect_dirty);
     if (trace)
@@ -1342,6 +1366,70 @@ module tb_implied
     settle_and_check();
   endtask
 
+  // Step lengths of a strip outright: 30 is the back of spread 31 (32 - 30)
+  // and the front of spread 33 (30 - 34), all with C = 0
+  task automatic directed_cycles();
+    reset_unit();
+    number_instruments();
+    base_of[30] = 1000;
+    base_of[32] = 1000;
+    base_of[34] = 1000;
+    base_of[31] = 0;
+    base_of[33] = 0;
+    preload(30, SIDE_BUY, 95, 3);
+    preload(30, SIDE_SELL, 105, 3);
+    preload(32, SIDE_BUY, 100, 4);
+    preload(32, SIDE_SELL, 110, 4);
+    preload(31, SIDE_BUY, 5, 6);
+    preload(31, SIDE_SELL, 8, 6);
+    preload(33, SIDE_BUY, 2, 7);
+    preload(33, SIDE_SELL, 4, 7);
+    preload(34, SIDE_BUY, 93, 8);
+    preload(34, SIDE_SELL, 94, 8);
+    write_relation(1'b1, 31, 32, 30);
+    write_relation(1'b1, 33, 30, 34);
+    open_all(1'b1);
+    fetch_reads = 0;
+    run_tops(100);
+    $display("implied cycles: activation of two relations, %0d reads, %0d cycles", fetch_reads,
+             last_step_cycles);
+    settle_and_check();
+
+    // A new best bid of 30 moves the 31 ask, the 32 bid, the 33 bid and the
+    // 34 bid, and its total comes with the level write
+    book_change(30, SIDE_BUY, 97, 2, 0, 1'b0);
+    fetch_reads = 0;
+    run_tops(100);
+    if (expected_tops.size() != 4) fail("four tops expected from a new best of 30");
+    if (fetch_reads != 0) fail("total fetched after an add at a new best");
+    $display("implied cycles: add at a new best, four tops, %0d cycles", last_step_cycles);
+    if (last_step_cycles > STEP_BUDGET) begin
+      fail($sformatf("tops step of %0d cycles, budget %0d", last_step_cycles, STEP_BUDGET));
+    end
+    settle_and_check();
+
+    // The cancel empties that level, and the total of the new best is
+    // fetched
+    book_change(30, SIDE_BUY, 97, -2, 1, 1'b0);
+    fetch_reads = 0;
+    run_tops(100);
+    if (expected_tops.size() != 4) fail("four tops expected from a best emptied by a cancel");
+    if (fetch_reads != 1) fail($sformatf("%0d totals fetched, expected 1", fetch_reads));
+    $display("implied cycles: cancel emptying the best, four tops and a fetch, %0d cycles",
+             last_step_cycles);
+    if (last_step_cycles > STEP_BUDGET_FETCH) begin
+      fail($sformatf("tops step of %0d cycles, budget %0d", last_step_cycles, STEP_BUDGET_FETCH));
+    end
+    settle_and_check();
+
+    // A new best ask of 34 moves tops of one relation only
+    book_change(34, SIDE_SELL, 92, 1, 0, 1'b0);
+    run_tops(100);
+    $display("implied cycles: new best of a back leg, %0d tops, %0d cycles", expected_tops.size(),
+             last_step_cycles);
+    settle_and_check();
+  endtask
+
   // Phase writes for instruments without a slot, and a relation added over
   // a book that changed before the relation existed
   task automatic directed_unknown();
@@ -1537,6 +1625,7 @@ module tb_implied
         directed_unknown();
       end
       "slots":  directed_slots();
+      "cycles": directed_cycles();
       "random": random_stream(count);
       default:  fail($sformatf("unknown test %s", test));
     endcase
