@@ -188,3 +188,65 @@ its test.
      - A consumer pointer register. The writer stalls before a burst would
        overwrite an unreleased record.
      - ``journal_consumer_stall``, ``top_review_journal_consumer``
+
+Review of Implied Spread Matching
+=================================
+
+The plan of implied spread matching was reviewed before its design work by
+a reviewer who had only the requirements and the plan. The following table
+gives each finding, its severity, the fix in the design, and the test or
+run that covers it.
+
+.. list-table:: Findings on implied spread matching
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - For S = F - K, a non-crossing F buy at a new best bid followed at
+       once by a non-crossing K sell at a new best ask let the first
+       message's implied tops read K's new best, while with a gap between
+       them they read the old one, so replay differed.
+     - high
+     - The lane computes the implied tops of a message in a tops step
+       before it takes the next command, from the book as the message left
+       it.
+     - ``top_implied_review_i1`` (back to back, with a stall, with the
+       outputs held), ``top_implied_replay``, ``lane_relation_spaced``
+   * - I2
+     - A best level of F emptied while F had no spread left its total
+       stale, and a spread written later used it. A spread removed while
+       OPEN left its last implied tops published.
+     - medium
+     - A spread is written or removed only while none of its instruments
+       is OPEN, and the barrier that activates a relation fetches the best
+       price and total of its six book sides.
+     - ``top_implied_review_i2``, ``top_implied_table``
+   * - I3
+     - A change of the best of an outright in two spreads changes four
+       implied tops, five market-data beats with its level update, which a
+       hot instrument at 150 M messages/s cannot carry.
+     - medium
+     - Implied tops are packed two to a beat, so that case takes three
+       beats.
+     - ``top_implied_figure_hot`` (3.00 beats a message; the message rate
+       misses, see the known issues)
+   * - I4
+     - Last published tops in a register file would add reads and writes
+       to every add and cancel that changes a best level.
+     - medium
+     - Best-level totals and last published tops are flops of the implied
+       unit. The only added access is one read of the new best level by a
+       cancel that empties a best level.
+     - ``top_implied_figure_sram``
+   * - I5
+     - An implied price outside its target's band let an order rest that
+       implies a cross with a real best, a source of crosses the plan did
+       not name.
+     - low
+     - The specification names both sources of implied crosses.
+     - ``top_implied_review_i5``
