@@ -1,6 +1,6 @@
-==================================================
+====================================================
 Hongshui-ME Matching Engine: Implied Spread Matching
-==================================================
+====================================================
 
 1. Design
 =========
