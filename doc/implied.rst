@@ -343,7 +343,30 @@ measured on this tree are given in the README with the make target of each.
    Release to first fill, first fill implied      32 cycles
    ============================================== ================================
 
-An implied fill needs three report beats and up to five market-data beats.
+The following table gives the lane cycles of the commands of an outright
+in two spreads, from the cycle a command is taken to the cycle the next is
+taken, without backpressure, and of implied fills. Each command that
+changes an implied top includes its tops step and the two cycles in which
+the book settles before it.
+
+.. table:: Lane cycles with relations
+
+   ================================================== =======================
+   Command                                            Cycles
+   ================================================== =======================
+   Add joining the best level                         13
+   Add at a new best level                            12
+   Cancel at the best level, level kept               14
+   Cancel that empties the best level                 16
+   Non-crossing add that changes no best level        3, as in release 1.0
+   Implied fill, fill to fill, source levels kept     5
+   Implied fill, a source level emptied               8 (first source) or 9
+                                                      (second source)
+   ================================================== =======================
+
+A cancel or replace of an instrument in a relation always takes the tops
+check, which adds one or two cycles when no implied top changes. An
+implied fill needs three report beats and up to five market-data beats.
 An add or cancel that changes the best of an outright with two spreads
 changes four implied tops (for B's best bid in A-B and B-C: the A-B ask,
 the A bid, the B-C bid and the C bid), two market-data beats with its level
