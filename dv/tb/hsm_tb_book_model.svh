@@ -23,6 +23,14 @@ class hsm_tb_order;
   longint arrival;
 endclass
 
+// Instrument table write, applied from its first sequence number on
+typedef struct {
+  logic [63:0]  first_seq;
+  int           instrument;
+  table_entry_t previous;
+  table_entry_t written;
+} table_write_t;
+
 class hsm_tb_lane_state;
   hsm_tb_order slots[int];
   int generation[int];
@@ -38,6 +46,25 @@ class hsm_tb_book_model;
   hsm_tb_order orders[$];
   int phase[INSTRUMENTS];
   int reference[INSTRUMENTS];
+
+  // Table as the router holds it. Lane, index and base stay in config_,
+  // because they cannot change while an entry holds a relation.
+  bit configured[INSTRUMENTS];
+  int kind[INSTRUMENTS];
+  int front_leg[INSTRUMENTS];
+  int back_leg[INSTRUMENTS];
+  table_write_t table_writes[$];
+  int next_table_write;
+
+  // Relations and the lane phase flags
+  int relations[INSTRUMENTS][$];
+  int relation_members[MAX_LANES][$];
+  bit open_flag[INSTRUMENTS];
+  implied_top_t published[INSTRUMENTS][2];
+
+  // Best level of each book side, dropped on every change of that side
+  int best_cache[int];
+
   report_t reports[$];
   md_t updates[$];
   longint report_seq;
@@ -66,6 +93,8 @@ class hsm_tb_book_model;
   int reject_count[32];
   int cancel_count[8];
   int fill_count;
+  int implied_fill_count;
+  int implied_top_beats;
   int uncross_count;
   longint uncross_volume;
 
@@ -86,9 +115,226 @@ class hsm_tb_book_model;
     md_seq = 0;
     uncross_count = 0;
     uncross_volume = 0;
+    implied_fill_count = 0;
+    implied_top_beats = 0;
+    best_cache.delete();
     for (int i = 0; i < INSTRUMENTS; i++) begin
       phase[i] = config_.instr_phase[i];
       reference[i] = config_.instr_ref[i];
+      configured[i] = config_.instr_configured[i];
+      kind[i] = config_.instr_kind[i];
+      front_leg[i] = config_.instr_front[i];
+      back_leg[i] = config_.instr_back[i];
+      open_flag[i] = 0;
+    end
+
+    // config_ holds the table after the last write, so undo the writes
+    // noted during the run; they come back at their sequence numbers
+    for (int w = table_writes.size() - 1; w >= 0; w--) load_entry(table_writes[w].instrument, table_writes[w].previous);
+    next_table_write = 0;
+    rebuild_relations();
+    foreach (published[i]) begin
+      published[i][0] = none_top(i, 0);
+      published[i][1] = none_top(i, 1);
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Table and relations
+  // --------------------------------------------------------------------------
+  function void load_entry(int instrument, table_entry_t value);
+    configured[instrument] = value.configured;
+    kind[instrument]       = value.kind;
+    front_leg[instrument]  = value.kind == KIND_SPREAD ? value.front : -1;
+    back_leg[instrument]   = value.kind == KIND_SPREAD ? value.back : -1;
+    phase[instrument]      = value.phase;
+    reference[instrument]  = value.reference;
+  endfunction
+
+  // A write accepted while the engine was stopped, before message first_seq
+  function void note_table_write(logic [63:0] first_seq, int instrument, table_entry_t previous, table_entry_t written);
+    table_write_t write;
+    write.first_seq  = first_seq;
+    write.instrument = instrument;
+    write.previous   = previous;
+    write.written    = written;
+    table_writes.push_back(write);
+  endfunction
+
+  // Apply an accepted write now. The rules keep all three instruments of a
+  // new relation out of OPEN, so the lane starts it inactive with no
+  // published top.
+  function void apply_table_write(int instrument, table_entry_t written);
+    bit was_spread = is_spread(instrument);
+    load_entry(instrument, written);
+    rebuild_relations();
+    if (!was_spread && is_spread(instrument)) begin
+      int members[3] = '{instrument, front_leg[instrument], back_leg[instrument]};
+      foreach (members[m]) begin
+        open_flag[members[m]] = 0;
+        published[members[m]][0] = none_top(members[m], 0);
+        published[members[m]][1] = none_top(members[m], 1);
+      end
+    end
+  endfunction
+
+  function void apply_due_writes(logic [63:0] seq);
+    while (next_table_write < table_writes.size() && table_writes[next_table_write].first_seq <= seq) begin
+      apply_table_write(table_writes[next_table_write].instrument, table_writes[next_table_write].written);
+      next_table_write++;
+    end
+  endfunction
+
+  function bit is_spread(int instrument);
+    return configured[instrument] && kind[instrument] == KIND_SPREAD;
+  endfunction
+
+  function bit holds_relation(int instrument);
+    return relations[instrument].size() > 0;
+  endfunction
+
+  // Spreads of every instrument's relations in ascending order, and the
+  // instruments of each lane that hold a relation slot
+  function void rebuild_relations();
+    bit member[INSTRUMENTS];
+    foreach (relations[i]) relations[i].delete();
+    foreach (relation_members[l]) relation_members[l].delete();
+    for (int s = 0; s < INSTRUMENTS; s++) if (is_spread(s)) begin
+      relations[s].push_back(s);
+      relations[front_leg[s]].push_back(s);
+      relations[back_leg[s]].push_back(s);
+      member[s] = 1;
+      member[front_leg[s]] = 1;
+      member[back_leg[s]] = 1;
+    end
+    for (int i = 0; i < INSTRUMENTS; i++)
+      if (member[i] && config_.instr_lane[i] < MAX_LANES) relation_members[config_.instr_lane[i]].push_back(i);
+  endfunction
+
+  function bit relation_active(int spread);
+    return open_flag[spread] && open_flag[front_leg[spread]] && open_flag[back_leg[spread]];
+  endfunction
+
+  // Level constant of a relation, saturated to 12 bits signed
+  function int relation_offset(int spread);
+    longint offset = longint'(config_.instr_base[front_leg[spread]]) - longint'(config_.instr_base[back_leg[spread]]) -
+                     longint'(config_.instr_base[spread]);
+    if (offset < OFFSET_MIN) return OFFSET_MIN;
+    if (offset > OFFSET_MAX) return OFFSET_MAX;
+    return int'(offset);
+  endfunction
+
+  // Source books of an implied price of target on side, in source order
+  function void implied_sources(int spread, int target, bit side, output int instrument_a, output bit side_a,
+                                output int instrument_b, output bit side_b);
+    if (target == spread) begin
+      instrument_a = front_leg[spread];
+      instrument_b = back_leg[spread];
+      side_b = !side;
+    end else if (target == front_leg[spread]) begin
+      instrument_a = spread;
+      instrument_b = back_leg[spread];
+      side_b = side;
+    end else begin
+      instrument_a = front_leg[spread];
+      instrument_b = spread;
+      side_b = !side;
+    end
+    side_a = side;
+  endfunction
+
+  // Implied level of target on side through one active relation, with the
+  // source best levels; 0 when a source is empty or the level is off the band
+  function bit implied_price(int spread, int target, bit side, output int level, output int level_a,
+                             output int level_b);
+    int instrument_a, instrument_b;
+    bit side_a, side_b;
+    int offset = relation_offset(spread);
+    level = 0;
+    implied_sources(spread, target, side, instrument_a, side_a, instrument_b, side_b);
+    level_a = best_level(instrument_a, side_a);
+    level_b = best_level(instrument_b, side_b);
+    if (level_a < 0 || level_b < 0) return 0;
+    if (target == front_leg[spread]) level = level_a + level_b - offset;
+    else level = level_a - level_b + offset;
+    return level >= 0 && level < LEVELS;
+  endfunction
+
+  // Best implied price of target on side over its active relations; ties
+  // go to the spread with the lower instrument number
+  function bit best_implied(int target, bit side, output int level, output int spread);
+    bit found = 0;
+    level = 0;
+    spread = -1;
+    for (int r = 0; r < relations[target].size(); r++) begin
+      int candidate, level_a, level_b;
+      if (!relation_active(relations[target][r])) continue;
+      if (!implied_price(relations[target][r], target, side, candidate, level_a, level_b)) continue;
+      if (!found || (side ? candidate < level : candidate > level)) begin
+        found = 1;
+        level = candidate;
+        spread = relations[target][r];
+      end
+    end
+    return found;
+  endfunction
+
+  function implied_top_t none_top(int instrument, bit side);
+    implied_top_t top = '0;
+    top.instrument = 10'(instrument);
+    top.side = side;
+    return top;
+  endfunction
+
+  // Implied top as published: the better price, quantities summed on a tie
+  function implied_top_t implied_top(int target, bit side);
+    implied_top_t top = none_top(target, side);
+    for (int r = 0; r < relations[target].size(); r++) begin
+      int spread = relations[target][r];
+      int level, level_a, level_b;
+      int instrument_a, instrument_b;
+      bit side_a, side_b;
+      longint total_a, total_b, quantity;
+      if (!relation_active(spread)) continue;
+      if (!implied_price(spread, target, side, level, level_a, level_b)) continue;
+      implied_sources(spread, target, side, instrument_a, side_a, instrument_b, side_b);
+      total_a = visible_total(instrument_a, side_a, level_a);
+      total_b = visible_total(instrument_b, side_b, level_b);
+      quantity = total_a < total_b ? total_a : total_b;
+      if (!top.exists || (side ? level < int'(top.level) : level > int'(top.level))) begin
+        top.exists = 1;
+        top.level = 8'(level);
+        top.quantity = 32'(quantity);
+      end else if (level == int'(top.level)) begin
+        top.quantity += 32'(quantity);
+      end
+    end
+    return top;
+  endfunction
+
+  // Tops of one lane that differ from the last published, two to a beat
+  function void publish_tops(int lane);
+    implied_top_t changed[$];
+    if (lane < 0 || lane >= MAX_LANES) return;
+    for (int m = 0; m < relation_members[lane].size(); m++) begin
+      int instrument = relation_members[lane][m];
+      for (int side = 0; side < 2; side++) begin
+        implied_top_t top = implied_top(instrument, side);
+        if (top != published[instrument][side]) begin
+          changed.push_back(top);
+          published[instrument][side] = top;
+        end
+      end
+    end
+    for (int i = 0; i < changed.size(); i += 2) begin
+      implied_pair_t pair = '0;
+      pair.first = changed[i];
+      if (i + 1 < changed.size()) begin
+        pair.two = 1;
+        pair.second = changed[i+1];
+      end
+      emit_implied_tops(pair);
+      implied_top_beats++;
     end
   endfunction
 
@@ -111,7 +357,7 @@ class hsm_tb_book_model;
   endfunction
 
   function void emit_md(int kind, int instrument, bit side, int price, int quantity, int new_phase = 0,
-                        int imbalance = 0, bit auction = 0);
+                        int imbalance = 0, bit auction = 0, bit implied = 0);
     md_t update = '0;
     update.kind        = 4'(kind);
     update.global_seq  = seq;
@@ -123,8 +369,19 @@ class hsm_tb_book_model;
     update.phase       = 2'(new_phase);
     update.imbalance   = 32'(imbalance);
     update.auction     = auction;
+    update.implied     = implied;
     update.channel_seq = 64'(md_seq++);
     updates.push_back(update);
+  endfunction
+
+  function void emit_implied_tops(implied_pair_t pair);
+    md_implied_t update = '0;
+    update.kind        = 4'(MD_IMPLIED);
+    update.global_seq  = seq;
+    update.late        = late;
+    update.pair        = pair;
+    update.channel_seq = 64'(md_seq++);
+    updates.push_back(md_t'(update));
   endfunction
 
   function void reject(msg_t msg, int reason);
@@ -151,7 +408,7 @@ class hsm_tb_book_model;
     emit_report(report);
   endfunction
 
-  function void report_fill(hsm_tb_order order, bit aggressor, int quantity, int price);
+  function void report_fill(hsm_tb_order order, bit aggressor, int quantity, int price, bit implied = 0);
     report_t report = new_report(RPT_FILL);
     report.aggressor  = aggressor;
     report.side       = order.side;
@@ -160,6 +417,7 @@ class hsm_tb_book_model;
     report.order_id   = order.id;
     report.quantity   = 16'(quantity);
     report.tail       = {16'(order.open), 32'(price)};
+    report.implied    = implied;
     emit_report(report);
   endfunction
 
@@ -184,12 +442,22 @@ class hsm_tb_book_model;
 
   // Best level of a side, -1 when empty
   function int best_level(int instrument, bit side);
+    int side_key = instrument * 2 + int'(side);
+    int best = -1;
+    if (best_cache.exists(side_key)) return best_cache[side_key];
     if (!side) begin
-      for (int l = LEVELS - 1; l >= 0; l--) if (level_occupied(instrument, side, l)) return l;
+      for (int l = LEVELS - 1; l >= 0; l--) if (level_occupied(instrument, side, l)) begin
+        best = l;
+        break;
+      end
     end else begin
-      for (int l = 0; l < LEVELS; l++) if (level_occupied(instrument, side, l)) return l;
+      for (int l = 0; l < LEVELS; l++) if (level_occupied(instrument, side, l)) begin
+        best = l;
+        break;
+      end
     end
-    return -1;
+    best_cache[side_key] = best;
+    return best;
   endfunction
 
   function bit crosses(int instrument, bit side, int level);
@@ -208,6 +476,7 @@ class hsm_tb_book_model;
     order.resting = 1;
     order.arrival = arrival_count++;
     book[key].push_back(order);
+    best_cache.delete(order.instrument * 2 + int'(order.side));
   endfunction
 
   function void unlink(hsm_tb_order order);
@@ -217,6 +486,7 @@ class hsm_tb_book_model;
       break;
     end
     order.resting = 0;
+    best_cache.delete(order.instrument * 2 + int'(order.side));
   endfunction
 
   function void free_slot(hsm_tb_order order);
@@ -291,18 +561,30 @@ class hsm_tb_book_model;
     return available;
   endfunction
 
-  // Sweep the opposite side; gives 1 when STP stopped the incoming order
-  function bit sweep(hsm_tb_order order, int stp);
+  // Sweep the opposite side, real and implied; gives 1 when STP stopped the
+  // incoming order
+  function bit sweep(hsm_tb_order order, int stp, bit with_implied = 1);
     bit opposite = !order.side;
     bit stopped = 0;
     int stp_steps[$];
     last_levels_swept = 0;
     while (order.open > 0 && !stopped) begin
       int level = best_level(order.instrument, opposite);
+      int implied_level, spread;
+      bit real_ok, implied_ok;
       int key;
       bit taken = 0;
-      if (level < 0) break;
-      if (order.side ? level < order.level : level > order.level) break;
+
+      // Candidates within the limit, the real book first on a tie
+      real_ok = level >= 0 && !(order.side ? level < order.level : level > order.level);
+      implied_ok = with_implied && best_implied(order.instrument, opposite, implied_level, spread) &&
+                   !(order.side ? implied_level < order.level : implied_level > order.level);
+      if (!real_ok && !implied_ok) break;
+      if (implied_ok && (!real_ok || (opposite ? implied_level < level : implied_level > level))) begin
+        stopped = implied_step(order, stp, spread, implied_level);
+        continue;
+      end
+
       key = book_key(order.instrument, opposite, level);
       last_levels_swept++;
       while (order.open > 0 && book[key].size() > 0) begin
@@ -336,14 +618,7 @@ class hsm_tb_book_model;
           fill_count++;
           taken = 1;
           touch(resting);
-          if (resting.open == 0) begin
-            unlink(resting);
-            free_slot(resting);
-          end else if (resting.shown == 0) begin
-            unlink(resting);
-            resting.shown = resting.display < resting.open ? resting.display : resting.open;
-            append(resting);
-          end
+          settle_fill(resting);
         end
       end
       if (taken) publish_level(order.instrument, opposite, level);
@@ -355,6 +630,94 @@ class hsm_tb_book_model;
                                  stp_steps[i] == last_levels_swept - 1 ? STP_LAST_LEVEL : STP_INNER_LEVEL,
                             last_levels_swept);
     return stopped;
+  endfunction
+
+  // A resting order after a fill leaves the book or refreshes at the tail
+  function void settle_fill(hsm_tb_order order);
+    if (order.open == 0) begin
+      unlink(order);
+      free_slot(order);
+    end else if (order.shown == 0) begin
+      unlink(order);
+      order.shown = order.display < order.open ? order.display : order.open;
+      append(order);
+    end
+  endfunction
+
+  // One step against the implied price of a relation: STP on the two
+  // source heads, or one fill of the aggressor with both. Gives 1 when the
+  // sweep must stop.
+  function bit implied_step(hsm_tb_order order, int stp, int spread, int level);
+    int instrument_a, instrument_b;
+    bit side_a, side_b;
+    int level_a, level_b;
+    hsm_tb_order head_a, head_b;
+    bit same_a, same_b;
+    int quantity, price, price_a, price_b;
+
+    implied_sources(spread, order.instrument, !order.side, instrument_a, side_a, instrument_b, side_b);
+    level_a = best_level(instrument_a, side_a);
+    level_b = best_level(instrument_b, side_b);
+    head_a = book[book_key(instrument_a, side_a, level_a)][0];
+    head_b = book[book_key(instrument_b, side_b, level_b)][0];
+
+    // Self-trade prevention against either head, source A first
+    same_a = stp != STP_NONE && head_a.firm == order.firm;
+    same_b = stp != STP_NONE && head_b.firm == order.firm;
+    if (same_a || same_b) begin
+      if (coverage != null) coverage.sample_implied_stp(stp, same_a, same_b);
+      if (stp == STP_AGGRESSOR) return 1;
+      if (same_a) cancel_resting(head_a, C_STP_RESTING, '0);
+      if (same_b) cancel_resting(head_b, C_STP_RESTING, '0);
+      return stp == STP_BOTH;
+    end
+
+    // Fill at three prices, then the two source levels
+    quantity = order.open;
+    if (head_a.shown < quantity) quantity = head_a.shown;
+    if (head_b.shown < quantity) quantity = head_b.shown;
+    price   = config_.instr_base[order.instrument] + level;
+    price_a = config_.instr_base[instrument_a] + level_a;
+    price_b = config_.instr_base[instrument_b] + level_b;
+    order.open    -= quantity;
+    order.filled  += quantity;
+    head_a.open   -= quantity;
+    head_a.shown  -= quantity;
+    head_a.filled += quantity;
+    head_b.open   -= quantity;
+    head_b.shown  -= quantity;
+    head_b.filled += quantity;
+    report_fill(order, 1, quantity, price, 1);
+    report_fill(head_a, 0, quantity, price_a, 1);
+    report_fill(head_b, 0, quantity, price_b, 1);
+    emit_md(MD_TRADE, order.instrument, order.side, price, quantity, 0, 0, 0, 1);
+    emit_md(MD_TRADE, instrument_a, !side_a, price_a, quantity, 0, 0, 0, 1);
+    emit_md(MD_TRADE, instrument_b, !side_b, price_b, quantity, 0, 0, 0, 1);
+    last_fills++;
+    fill_count++;
+    implied_fill_count++;
+    if (coverage != null) coverage.sample_implied_fill(role(spread, order.instrument), order.side);
+    touch(head_a);
+    touch(head_b);
+    settle_fill(head_a);
+    settle_fill(head_b);
+    publish_level(instrument_a, side_a, level_a);
+    publish_level(instrument_b, side_b, level_b);
+    return 0;
+  endfunction
+
+  // Place of an instrument in a relation: 0 spread, 1 front, 2 back
+  function int role(int spread, int instrument);
+    if (instrument == spread) return 0;
+    return instrument == front_leg[spread] ? 1 : 2;
+  endfunction
+
+  // The price of an add or replace reaches the opposite side, real or implied
+  function bit reaches(int instrument, bit side, int level);
+    int implied_level, spread;
+    if (crosses(instrument, side, level)) return 1;
+    if (!best_implied(instrument, !side, implied_level, spread)) return 0;
+    return side ? implied_level >= level : implied_level <= level;
   endfunction
 
   // Match, then cancel or rest the remainder
@@ -373,7 +736,7 @@ class hsm_tb_book_model;
         report_order(RPT_CANCELLED, order, quantity, C_FOK, client_id);
         return;
       end
-      stopped = sweep(order, stp);
+      stopped = sweep(order, stp, tif != TIF_FOK);
     end
     if (order.open > 0 && (stopped || tif != TIF_REST)) begin
       int quantity = order.open;
@@ -396,7 +759,7 @@ class hsm_tb_book_model;
     hsm_tb_lane_state lane = lanes[lane_index];
     hsm_tb_order order;
 
-    if (msg.post_only && match && crosses(msg.instrument, msg.side, level)) begin
+    if (msg.post_only && match && reaches(msg.instrument, msg.side, level)) begin
       reject(msg, R_POST_ONLY);
       return;
     end
@@ -487,7 +850,9 @@ class hsm_tb_book_model;
       return;
     end
     keep = level == order.level && int'(msg.quantity) < order.open;
-    if (!keep && msg.post_only && match && crosses(order.instrument, order.side, level)) begin
+    // A replace that keeps its place is checked too, because a resting
+    // order can lie through an implied cross
+    if (msg.post_only && match && reaches(order.instrument, order.side, level)) begin
       reject(msg, R_POST_ONLY);
       return;
     end
@@ -610,18 +975,6 @@ class hsm_tb_book_model;
     if (coverage != null) coverage.sample_price_rule(rule, place);
   endfunction
 
-  // One side of a fill: the order leaves, or an iceberg refreshes at the tail
-  function void settle_uncross_fill(hsm_tb_order order);
-    if (order.open == 0) begin
-      unlink(order);
-      free_slot(order);
-    end else if (order.shown == 0) begin
-      unlink(order);
-      order.shown = order.display < order.open ? order.display : order.open;
-      append(order);
-    end
-  endfunction
-
   function void uncross(int instrument);
     int level;
     longint volume, imbalance, remaining;
@@ -636,6 +989,7 @@ class hsm_tb_book_model;
     uncross_count++;
     if (level < 0) begin
       emit_md(MD_AUCTION, instrument, 0, reference[instrument], 0);
+      open_flag[instrument] = 1;
       return;
     end
     price = config_.instr_base[instrument] + level;
@@ -674,8 +1028,8 @@ class hsm_tb_book_model;
       touch(offer);
       bid_last = bid_level;
       offer_last = offer_level;
-      settle_uncross_fill(bid);
-      settle_uncross_fill(offer);
+      settle_fill(bid);
+      settle_fill(offer);
       if (!level_occupied(instrument, 0, bid_level)) publish_level(instrument, 0, bid_level);
       if (!level_occupied(instrument, 1, offer_level)) publish_level(instrument, 1, offer_level);
     end
@@ -683,6 +1037,7 @@ class hsm_tb_book_model;
     if (level_occupied(instrument, 1, offer_last)) publish_level(instrument, 1, offer_last);
     check_allocation(level, volume, bids_in, bids_before, 0);
     check_allocation(level, volume, offers_in, offers_before, 1);
+    open_flag[instrument] = 1;
   endfunction
 
   // Resting orders at the uncross price or better, with their open quantity
@@ -738,8 +1093,12 @@ class hsm_tb_book_model;
     return lane < config_.num_lanes && lane_mask[lane];
   endfunction
 
+  // The lane hears of an instrument leaving OPEN only while it holds a
+  // relation, and marks it OPEN again at the end of its uncross
   function void set_phase(int instrument, int new_phase, ref int opened[$]);
     if (new_phase == PHASE_OPEN && phase[instrument] != PHASE_OPEN) opened.push_back(instrument);
+    if (new_phase != PHASE_OPEN && phase[instrument] == PHASE_OPEN && holds_relation(instrument))
+      open_flag[instrument] = 0;
     phase[instrument] = new_phase;
   endfunction
 
@@ -748,6 +1107,7 @@ class hsm_tb_book_model;
     this.seq  = seq;
     this.late = late;
     select_lane_mask(seq);
+    apply_due_writes(seq);
     touched.delete();
     touched_instruments.delete();
     last_fills = 0;
@@ -761,7 +1121,7 @@ class hsm_tb_book_model;
     case (int'(msg.kind))
       MSG_ADD: begin
         int level;
-        if (!config_.instr_configured[instrument]) begin
+        if (!configured[instrument]) begin
           reject(msg, R_UNKNOWN_INSTRUMENT);
           return;
         end
@@ -782,6 +1142,7 @@ class hsm_tb_book_model;
         end
         touched_instruments.push_back(instrument);
         lane_add(msg, firm, level, phase[instrument] == PHASE_OPEN);
+        publish_tops(config_.instr_lane[instrument]);
       end
 
       MSG_CANCEL: begin
@@ -790,11 +1151,12 @@ class hsm_tb_book_model;
           return;
         end
         lane_cancel(msg, firm, priv_firm);
+        publish_tops(id_lane(msg.order_id));
       end
 
       MSG_REPLACE: begin
         int level;
-        if (!config_.instr_configured[instrument]) begin
+        if (!configured[instrument]) begin
           reject(msg, R_UNKNOWN_INSTRUMENT);
           return;
         end
@@ -817,6 +1179,7 @@ class hsm_tb_book_model;
         end
         touched_instruments.push_back(instrument);
         lane_replace(msg, firm, priv_firm, level, phase[instrument] == PHASE_OPEN);
+        publish_tops(config_.instr_lane[instrument]);
       end
 
       MSG_MASS_CANCEL: begin
@@ -825,7 +1188,10 @@ class hsm_tb_book_model;
         report.tail    = msg.client_id;
         emit_report(report);
         for (int lane = 0; lane < config_.num_lanes; lane++)
-          if (lane_ok(lane)) lane_mass(lane, msg.scope, int'(msg.order_id[11:0]), C_MASS);
+          if (lane_ok(lane)) begin
+            lane_mass(lane, msg.scope, int'(msg.order_id[11:0]), C_MASS);
+            publish_tops(lane);
+          end
       end
 
       MSG_CONTROL: begin
@@ -834,7 +1200,7 @@ class hsm_tb_book_model;
         report.session    = msg.session;
         report.instrument = msg.instrument;
         report.tail       = msg.client_id;
-        if (msg.action != ACTION_KILL && !msg.scope && !config_.instr_configured[instrument]) begin
+        if (msg.action != ACTION_KILL && !msg.scope && !configured[instrument]) begin
           reject(msg, R_UNKNOWN_INSTRUMENT);
           return;
         end
@@ -851,17 +1217,19 @@ class hsm_tb_book_model;
             end else begin
               // An instrument on a disabled lane keeps its phase
               for (int i = 0; i < INSTRUMENTS; i++)
-                if (config_.instr_configured[i] && lane_ok(config_.instr_lane[i]) && phase[i] != int'(msg.phase)) begin
+                if (configured[i] && lane_ok(config_.instr_lane[i]) && phase[i] != int'(msg.phase)) begin
                   emit_md(MD_PHASE, i, 0, 0, 0, msg.phase);
                   set_phase(i, msg.phase, opened);
                 end
             end
             for (int lane = 0; lane < config_.num_lanes; lane++)
-              if (lane_ok(lane))
+              if (lane_ok(lane)) begin
                 foreach (opened[i]) if (config_.instr_lane[opened[i]] == lane) begin
                   touched_instruments.push_back(opened[i]);
                   uncross(opened[i]);
                 end
+                publish_tops(lane);
+              end
           end
           ACTION_REFERENCE: begin
             reference[instrument] = int'($signed(msg.price));
@@ -869,7 +1237,10 @@ class hsm_tb_book_model;
           end
           ACTION_KILL: begin
             for (int lane = 0; lane < config_.num_lanes; lane++)
-              if (lane_ok(lane)) lane_mass(lane, 0, int'(msg.order_id[11:0]), C_KILL);
+              if (lane_ok(lane)) begin
+                lane_mass(lane, 0, int'(msg.order_id[11:0]), C_KILL);
+                publish_tops(lane);
+              end
           end
           default: ;
         endcase
@@ -910,7 +1281,7 @@ class hsm_tb_book_model;
 
   function void check_all();
     foreach (orders[i]) check_order(orders[i]);
-    for (int i = 0; i < INSTRUMENTS; i++) if (config_.instr_configured[i]) check_crossed(i);
+    for (int i = 0; i < INSTRUMENTS; i++) if (configured[i]) check_crossed(i);
   endfunction
 
   function int open_orders();

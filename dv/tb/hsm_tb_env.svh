@@ -34,6 +34,8 @@ localparam int REG_INSTR_BASE      = 12'h0A4;
 localparam int REG_INSTR_REF       = 12'h0A8;
 localparam int REG_INSTR_INFO      = 12'h0AC;
 localparam int REG_INSTR_CMD       = 12'h0B0;
+localparam int REG_INSTR_LEGS      = 12'h0B4;
+localparam int REG_INSTR_STATUS    = 12'h0B8;
 localparam int REG_CNT_RELEASED    = 12'h100;
 localparam int REG_CNT_LATE        = 12'h108;
 localparam int REG_CNT_STALL_JOURNAL = 12'h110;
@@ -66,6 +68,11 @@ class hsm_tb_env;
   int errors;
   int mismatch_limit = 10;
   int reset_busy_cycles = 16;
+
+  // Model whose phases follow the stimulus as it is sent, for the expected
+  // outcome of a table write between runs. Without it the phases of config_
+  // are taken, which holds only while no set-phase message has been sent.
+  hsm_tb_book_model live_book;
 
   // Release order found by the last check, as queue indices
   int released[$];
@@ -197,13 +204,135 @@ class hsm_tb_env;
     sequencer.note_session_write(session, sys.monitor_cb.cycle);
   endtask
 
+  // INSTR_INFO of an entry; bits 15:14 are read-only
+  function logic [31:0] instrument_info(table_entry_t value);
+    return {18'd0, 1'(value.kind), 1'(value.configured), 2'(value.phase), 8'(value.local_index), 2'(value.lane)};
+  endfunction
+
   task write_instrument(int instrument, bit expect_error = 0);
+    table_entry_t value = config_.entry(instrument);
     apb.write(REG_INSTR_INDEX, instrument);
-    apb.write(REG_INSTR_BASE, config_.instr_base[instrument]);
-    apb.write(REG_INSTR_REF, config_.instr_ref[instrument]);
-    apb.write(REG_INSTR_INFO, {19'd0, config_.instr_configured[instrument], 2'(config_.instr_phase[instrument]),
-                               8'(config_.instr_local[instrument]), 2'(config_.instr_lane[instrument])});
+    apb.write(REG_INSTR_BASE, value.base);
+    apb.write(REG_INSTR_REF, value.reference);
+    if (value.kind == KIND_SPREAD) apb.write(REG_INSTR_LEGS, {6'd0, 10'(value.back), 6'd0, 10'(value.front)});
+    apb.write(REG_INSTR_INFO, instrument_info(value));
     apb.write(REG_INSTR_CMD, 2, expect_error);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Spread entries
+  // --------------------------------------------------------------------------
+  function void current_phases(ref int phase_now[INSTRUMENTS]);
+    for (int i = 0; i < INSTRUMENTS; i++) phase_now[i] = live_book != null ? live_book.phase[i] : config_.instr_phase[i];
+  endfunction
+
+  // Outcome that the rules give for writing value to instrument now
+  function int expected_table_status(int instrument, table_entry_t value, bit stopped);
+    int phase_now[INSTRUMENTS];
+    current_phases(phase_now);
+    return config_.table_status(instrument, value, stopped, phase_now);
+  endfunction
+
+  // First local index of a lane that no configured instrument uses
+  function int free_local_index(int lane);
+    bit used[int];
+    for (int i = 0; i < INSTRUMENTS; i++) if (config_.instr_configured[i] && config_.instr_lane[i] == lane)
+      used[config_.instr_local[i]] = 1;
+    for (int l = 0; l < config_.lane_instruments; l++) if (!used.exists(l)) return l;
+    return config_.lane_instruments - 1;
+  endfunction
+
+  // Entry of a new spread on the front leg's lane. Its band is centred on
+  // base(front) - base(back), so the level constant is 128 - shift.
+  function table_entry_t spread_entry(int spread, int front, int back, int shift = 0, int phase = PHASE_PREOPEN);
+    table_entry_t value;
+    value.configured  = 1;
+    value.lane        = config_.instr_lane[front];
+    value.local_index = config_.instr_configured[spread] && config_.instr_lane[spread] == value.lane ?
+                        config_.instr_local[spread] : free_local_index(value.lane);
+    value.base        = config_.instr_base[front] - config_.instr_base[back] - 128 + shift;
+    value.reference   = value.base + 128;
+    value.phase       = phase;
+    value.kind        = KIND_SPREAD;
+    value.front       = front;
+    value.back        = back;
+    return value;
+  endfunction
+
+  // One INSTR_CMD write, with INSTR_STATUS and PSLVERR checked against the
+  // rules. An accepted write reaches the live model at once and the checking
+  // model from the next sequence number (NEXT_SEQ, read while stopped).
+  task write_entry(int instrument, table_entry_t value, output int status, output bit error,
+                   input longint first_seq = -1);
+    logic [31:0] data;
+    logic [31:0] unused;
+    logic [63:0] next_seq;
+    table_entry_t previous = config_.entry(instrument);
+    int expected;
+    bit stopped;
+
+    apb.read(REG_STATUS, data);
+    stopped = data[0];
+    expected = expected_table_status(instrument, value, stopped);
+
+    apb.write(REG_INSTR_INDEX, instrument);
+    apb.write(REG_INSTR_BASE, value.base);
+    apb.write(REG_INSTR_REF, value.reference);
+    apb.write(REG_INSTR_LEGS, {6'd0, 10'(value.back < 0 ? 0 : value.back), 6'd0, 10'(value.front < 0 ? 0 : value.front)});
+    apb.write(REG_INSTR_INFO, instrument_info(value));
+    apb.access(1, REG_INSTR_CMD, 2, unused, error);
+    apb.read(REG_INSTR_STATUS, data);
+    status = int'(data[3:0]);
+
+    if (status != expected || error != (expected != TBL_OK) || data[31:4] != 0) begin
+      $error("table: write of instrument %0d gave INSTR_STATUS %08h and PSLVERR %0b, expected status %0d",
+             instrument, data, error, expected);
+      errors++;
+    end
+    if (expected != TBL_OK) return;
+
+    config_.set_entry(instrument, value);
+    if (live_book != null) live_book.apply_table_write(instrument, value);
+    if (first_seq < 0) begin
+      apb.read64(REG_NEXT_SEQ_LO, next_seq);
+      first_seq = longint'(next_seq);
+    end
+    book.note_table_write(64'(first_seq), instrument, previous, value);
+  endtask
+
+  task write_spread(int spread, int front, int back, output int status, output bit error);
+    write_entry(spread, spread_entry(spread, front, back), status, error);
+  endtask
+
+  // Removal clears configured and keeps the rest of the entry
+  task remove_spread(int spread, output int status, output bit error);
+    table_entry_t value = config_.entry(spread);
+    value.configured = 0;
+    write_entry(spread, value, status, error);
+  endtask
+
+  // Read an entry back through the window, links included
+  task read_entry(int instrument, output table_entry_t value, output logic [1:0] link_valid, output int link0,
+                  output int link1);
+    logic [31:0] data;
+    apb.write(REG_INSTR_INDEX, instrument);
+    apb.write(REG_INSTR_CMD, 1);
+    apb.read(REG_INSTR_BASE, data);
+    value.base = int'(data);
+    apb.read(REG_INSTR_REF, data);
+    value.reference = int'(data);
+    apb.read(REG_INSTR_INFO, data);
+    value.lane        = int'(data[1:0]);
+    value.local_index = int'(data[9:2]);
+    value.phase       = int'(data[11:10]);
+    value.configured  = data[12];
+    value.kind        = int'(data[13]);
+    link_valid        = data[15:14];
+    apb.read(REG_INSTR_LEGS, data);
+    link0 = int'(data[9:0]);
+    link1 = int'(data[25:16]);
+    value.front = value.kind == KIND_SPREAD ? link0 : -1;
+    value.back  = value.kind == KIND_SPREAD ? link1 : -1;
   endtask
 
   task write_consumer(longint consumer);
@@ -236,9 +365,37 @@ class hsm_tb_env;
     apb.write(REG_JRN_IDLE_FLUSH, config_.jrn_idle_flush);
     write_consumer(config_.jrn_consumer);
     for (int s = 0; s < 4096; s++) if (config_.sess_configured[s]) write_session(s);
-    if (instruments) for (int i = 0; i < INSTRUMENTS; i++) if (config_.instr_configured[i]) write_instrument(i);
+    if (instruments) load_instruments();
+    book.table_writes.delete();
     book.reset();
     if (run) apb.write(REG_CTRL, 1);
+  endtask
+
+  // Outrights first, then spreads, each spread checked against the rules
+  // on the table built so far
+  task load_instruments();
+    hsm_tb_config built = new config_;
+    int phase_now[INSTRUMENTS];
+    for (int i = 0; i < INSTRUMENTS; i++) begin
+      phase_now[i] = config_.instr_phase[i];
+      if (config_.is_spread(i)) built.instr_configured[i] = 0;
+    end
+    for (int i = 0; i < INSTRUMENTS; i++) if (config_.instr_configured[i] && !config_.is_spread(i)) write_instrument(i);
+    for (int i = 0; i < INSTRUMENTS; i++) if (config_.is_spread(i)) begin
+      logic [31:0] data;
+      int expected = built.table_status(i, config_.entry(i), 1, phase_now);
+      if (expected != TBL_OK) begin
+        $error("table: spread %0d of the configuration breaks rule %0d", i, expected);
+        errors++;
+      end
+      built.set_entry(i, config_.entry(i));
+      write_instrument(i, expected != TBL_OK);
+      apb.read(REG_INSTR_STATUS, data);
+      if (int'(data) != expected) begin
+        $error("table: spread %0d gave INSTR_STATUS %08h, expected %0d", i, data, expected);
+        errors++;
+      end
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -255,6 +412,37 @@ class hsm_tb_env;
       int local_index = i / config_.num_lanes;
       int base = 1000 + 400 * i - 20000;
       config_.add_instrument(i, lane, local_index, base, base + 128, start_phase);
+    end
+  endfunction
+
+  // Strip s holds outrights A to D at 8s to 8s + 3, the spreads A-B, B-C and
+  // C-D at 8s + 4 to 8s + 6 and an outright without spreads at 8s + 7, on
+  // lane s mod lanes. The leg step is positive on some strips, so their
+  // spreads trade at negative prices. Everything starts outside OPEN, and a
+  // set-phase of all instruments to OPEN activates the relations.
+  function void strip_tables(int sessions_per_port = 8, int start_phase = PHASE_PREOPEN);
+    int next_local[MAX_LANES];
+    int step[8]  = '{-90, -40, -10, 0, 15, 40, 75, 120};
+    int shift[8] = '{0, 6, -9, 0, 17, -4, 30, -25};
+    for (int p = 0; p < PORTS; p++)
+      for (int k = 0; k < sessions_per_port; k++) begin
+        int session = p * 256 + k;
+        config_.add_session(session, 1 + (session % 5), k == 0, k < 2);
+      end
+    for (int s = 0; s < 8; s++) begin
+      int lane = s % config_.num_lanes;
+      int first = 8 * s;
+      for (int k = 0; k < 4; k++) begin
+        int base = 2000 * s - 7000 + step[s] * k;
+        config_.add_instrument(first + k, lane, next_local[lane]++, base, base + 128, start_phase);
+      end
+      for (int k = 0; k < 3; k++) begin
+        int front = first + k;
+        int back = first + k + 1;
+        int base = config_.instr_base[front] - config_.instr_base[back] - 128 + shift[s] + k;
+        config_.add_spread(first + 4 + k, front, back, next_local[lane]++, base, start_phase);
+      end
+      config_.add_instrument(first + 7, lane, next_local[lane]++, 2000 * s - 6000, 2000 * s - 5872, start_phase);
     end
   endfunction
 
@@ -408,5 +596,9 @@ class hsm_tb_env;
              coverage.cancel_cg.get_coverage(), coverage.phase_cg.get_coverage(), coverage.fill_cg.get_coverage(),
              coverage.port_full_cg.get_coverage(), coverage.backpressure_cg.get_coverage(),
              coverage.auction_cg.get_coverage());
+    if (book.implied_fill_count + book.implied_top_beats > 0)
+      $display("%s: %0d implied fills, %0d implied top beats; coverage roles %0.0f%%, STP %0.0f%%, tops %0.0f%%", name,
+               book.implied_fill_count, book.implied_top_beats, coverage.implied_fill_cg.get_coverage(),
+               coverage.implied_stp_cg.get_coverage(), coverage.implied_top_cg.get_coverage());
   endfunction
 endclass

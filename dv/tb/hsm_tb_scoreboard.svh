@@ -19,12 +19,60 @@ function automatic string report_diff(report_t got, report_t want);
   if (got.order_id !== want.order_id) text = {text, $sformatf(" order_id %0h/%0h", got.order_id, want.order_id)};
   if (got.quantity !== want.quantity) text = {text, $sformatf(" quantity %0d/%0d", got.quantity, want.quantity)};
   if (got.tail !== want.tail) text = {text, $sformatf(" client_id/price+leaves %0h/%0h", got.tail, want.tail)};
+  if (got.implied !== want.implied) text = {text, $sformatf(" implied %0b/%0b", got.implied, want.implied)};
   if (got.reserved !== want.reserved) text = {text, $sformatf(" reserved %0h/%0h", got.reserved, want.reserved)};
   return text;
 endfunction
 
+function automatic string top_diff(string name, implied_top_t got, implied_top_t want);
+  string text = "";
+  if (got.instrument !== want.instrument)
+    text = {text, $sformatf(" %s instrument %0d/%0d", name, got.instrument, want.instrument)};
+  if (got.side !== want.side) text = {text, $sformatf(" %s side %0b/%0b", name, got.side, want.side)};
+  if (got.exists !== want.exists) text = {text, $sformatf(" %s exists %0b/%0b", name, got.exists, want.exists)};
+  if (got.level !== want.level) text = {text, $sformatf(" %s level %0d/%0d", name, got.level, want.level)};
+  if (got.quantity !== want.quantity)
+    text = {text, $sformatf(" %s quantity %0d/%0d", name, got.quantity, want.quantity)};
+  return text;
+endfunction
+
+// Implied top beats share only the header with the other update types
+function automatic string implied_diff(md_t got_update, md_t want_update);
+  md_implied_t got = md_implied_t'(got_update);
+  md_implied_t want = md_implied_t'(want_update);
+  string text = "";
+  if (got.channel_seq !== want.channel_seq) text = {text, $sformatf(" channel_seq %0d/%0d", got.channel_seq, want.channel_seq)};
+  if (got.global_seq !== want.global_seq) text = {text, $sformatf(" global_seq %0d/%0d", got.global_seq, want.global_seq)};
+  if (got.kind !== want.kind) text = {text, $sformatf(" type %0d/%0d", got.kind, want.kind)};
+  if (got.late !== want.late) text = {text, $sformatf(" late %0b/%0b", got.late, want.late)};
+  if (got.pair.two !== want.pair.two) text = {text, $sformatf(" two %0b/%0b", got.pair.two, want.pair.two)};
+  text = {text, top_diff("first", got.pair.first, want.pair.first)};
+  text = {text, top_diff("second", got.pair.second, want.pair.second)};
+  if (got.reserved !== want.reserved) text = {text, $sformatf(" reserved %0h/%0h", got.reserved, want.reserved)};
+  return text;
+endfunction
+
+function automatic string top_text(implied_top_t top);
+  return $sformatf("instrument %0d side %0b exists %0b level %0d quantity %0d", top.instrument, top.side, top.exists,
+                   top.level, top.quantity);
+endfunction
+
+function automatic string md_text(md_t update);
+  md_implied_t beat = md_implied_t'(update);
+  if (update.kind !== 4'(MD_IMPLIED))
+    return $sformatf("type %0d seq %0d instrument %0d side %0b price %0d quantity %0d implied %0b", update.kind,
+                     update.global_seq, update.instrument, update.side, $signed(update.price), update.quantity,
+                     update.implied);
+  return $sformatf("implied tops seq %0d (%s)%s", beat.global_seq, top_text(beat.pair.first),
+                   beat.pair.two ? $sformatf(" (%s)", top_text(beat.pair.second)) : "");
+endfunction
+
 function automatic string md_diff(md_t got, md_t want);
   string text = "";
+  if (got.kind === 4'(MD_IMPLIED) || want.kind === 4'(MD_IMPLIED)) begin
+    if (got.kind === want.kind) return implied_diff(got, want);
+    return $sformatf(" got %s, expected %s", md_text(got), md_text(want));
+  end
   if (got.channel_seq !== want.channel_seq) text = {text, $sformatf(" channel_seq %0d/%0d", got.channel_seq, want.channel_seq)};
   if (got.global_seq !== want.global_seq) text = {text, $sformatf(" global_seq %0d/%0d", got.global_seq, want.global_seq)};
   if (got.kind !== want.kind) text = {text, $sformatf(" type %0d/%0d", got.kind, want.kind)};
@@ -36,6 +84,7 @@ function automatic string md_diff(md_t got, md_t want);
   if (got.phase !== want.phase) text = {text, $sformatf(" phase %0d/%0d", got.phase, want.phase)};
   if (got.imbalance !== want.imbalance) text = {text, $sformatf(" imbalance %0d/%0d", got.imbalance, want.imbalance)};
   if (got.auction !== want.auction) text = {text, $sformatf(" auction %0b/%0b", got.auction, want.auction)};
+  if (got.implied !== want.implied) text = {text, $sformatf(" implied %0b/%0b", got.implied, want.implied)};
   if (got.reserved !== want.reserved) text = {text, $sformatf(" reserved %0h/%0h", got.reserved, want.reserved)};
   return text;
 endfunction
@@ -72,6 +121,14 @@ class hsm_tb_coverage;
   bit reset_ports;
   bit reset_outputs;
   bit reset_journal;
+
+  // Implied matching
+  int implied_role;
+  bit implied_side;
+  int implied_stp_mode;
+  int implied_stp_heads;
+  bit top_two;
+  bit top_exists;
 
   covergroup message_cg;
     kind_cp: coverpoint message_kind {
@@ -254,7 +311,47 @@ class hsm_tb_coverage;
     }
   endgroup
 
+  covergroup implied_fill_cg;
+    role_cp: coverpoint implied_role {
+      bins spread = {0};
+      bins front = {1};
+      bins back = {2};
+    }
+    side_cp: coverpoint implied_side {
+      bins buy = {0};
+      bins sell = {1};
+    }
+    role_x_side: cross role_cp, side_cp;
+  endgroup
+
+  covergroup implied_stp_cg;
+    mode_cp: coverpoint implied_stp_mode {
+      bins aggressor = {STP_AGGRESSOR};
+      bins resting = {STP_RESTING};
+      bins both = {STP_BOTH};
+    }
+    heads_cp: coverpoint implied_stp_heads {
+      bins source_a = {1};
+      bins source_b = {2};
+      bins both = {3};
+    }
+  endgroup
+
+  covergroup implied_top_cg;
+    two_cp: coverpoint top_two {
+      bins one = {0};
+      bins two = {1};
+    }
+    exists_cp: coverpoint top_exists {
+      bins none = {0};
+      bins price = {1};
+    }
+  endgroup
+
   function new();
+    implied_fill_cg = new();
+    implied_stp_cg = new();
+    implied_top_cg = new();
     message_cg = new();
     reject_cg = new();
     cancel_cg = new();
@@ -300,6 +397,24 @@ class hsm_tb_coverage;
       auction_side = update.side;
       auction_cg.sample();
     end
+    if (update.kind == MD_IMPLIED) begin
+      md_implied_t beat = md_implied_t'(update);
+      top_two = beat.pair.two;
+      top_exists = beat.pair.first.exists;
+      implied_top_cg.sample();
+    end
+  endfunction
+
+  function void sample_implied_fill(int role, bit side);
+    implied_role = role;
+    implied_side = side;
+    implied_fill_cg.sample();
+  endfunction
+
+  function void sample_implied_stp(int mode, bit source_a, bit source_b);
+    implied_stp_mode = mode;
+    implied_stp_heads = int'(source_a) + 2 * int'(source_b);
+    implied_stp_cg.sample();
   endfunction
 
   function void sample_fills(int fill_count, int level_count);

@@ -4,6 +4,20 @@
 
 typedef class hsm_tb_coverage;
 
+// One instrument table entry as software writes it. front and back are the
+// legs of a spread, -1 for an outright.
+typedef struct {
+  bit configured;
+  int lane;
+  int local_index;
+  int base;
+  int reference;
+  int phase;
+  int kind;
+  int front;
+  int back;
+} table_entry_t;
+
 // ----------------------------------------------------------------------------
 // Tables and register settings shared by the models
 // ----------------------------------------------------------------------------
@@ -39,6 +53,16 @@ class hsm_tb_config;
   int instr_base[INSTRUMENTS];
   int instr_ref[INSTRUMENTS];
   int instr_phase[INSTRUMENTS];
+  int instr_kind[INSTRUMENTS];
+  int instr_front[INSTRUMENTS];
+  int instr_back[INSTRUMENTS];
+
+  function new();
+    foreach (instr_front[i]) begin
+      instr_front[i] = -1;
+      instr_back[i]  = -1;
+    end
+  endfunction
 
   function void add_session(int session, int firm, bit priv_control, bit priv_firm, bit enabled = 1);
     sess_configured[session]   = 1;
@@ -66,6 +90,122 @@ class hsm_tb_config;
     instr_base[instrument]       = base;
     instr_ref[instrument]        = reference;
     instr_phase[instrument]      = phase;
+  endfunction
+
+  // A spread entry in the table before the engine runs; the legs must be
+  // configured outrights of the same lane
+  function void add_spread(int spread, int front, int back, int local_index, int base, int phase);
+    add_instrument(spread, instr_lane[front], local_index, base, base + 128, phase);
+    instr_kind[spread]  = KIND_SPREAD;
+    instr_front[spread] = front;
+    instr_back[spread]  = back;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Spread relations of the table
+  // --------------------------------------------------------------------------
+  function table_entry_t entry(int instrument);
+    table_entry_t value;
+    value.configured  = instr_configured[instrument];
+    value.lane        = instr_lane[instrument];
+    value.local_index = instr_local[instrument];
+    value.base        = instr_base[instrument];
+    value.reference   = instr_ref[instrument];
+    value.phase       = instr_phase[instrument];
+    value.kind        = instr_kind[instrument];
+    value.front       = instr_kind[instrument] == KIND_SPREAD ? instr_front[instrument] : -1;
+    value.back        = instr_kind[instrument] == KIND_SPREAD ? instr_back[instrument] : -1;
+    return value;
+  endfunction
+
+  function void set_entry(int instrument, table_entry_t value);
+    instr_configured[instrument] = value.configured;
+    instr_lane[instrument]       = value.lane;
+    instr_local[instrument]      = value.local_index;
+    instr_base[instrument]       = value.base;
+    instr_ref[instrument]        = value.reference;
+    instr_phase[instrument]      = value.phase;
+    instr_kind[instrument]       = value.kind;
+    instr_front[instrument]      = value.kind == KIND_SPREAD ? value.front : -1;
+    instr_back[instrument]       = value.kind == KIND_SPREAD ? value.back : -1;
+  endfunction
+
+  function bit is_spread(int instrument);
+    return instr_configured[instrument] && instr_kind[instrument] == KIND_SPREAD;
+  endfunction
+
+  // Spreads of which an outright is a leg, in ascending instrument order
+  function void spreads_of(int outright, ref int spreads[$]);
+    spreads.delete();
+    for (int s = 0; s < INSTRUMENTS; s++)
+      if (is_spread(s) && (instr_front[s] == outright || instr_back[s] == outright)) spreads.push_back(s);
+  endfunction
+
+  function bit holds_relation(int instrument);
+    int spreads[$];
+    if (is_spread(instrument)) return 1;
+    spreads_of(instrument, spreads);
+    return spreads.size() > 0;
+  endfunction
+
+  function int relation_slots_used(int lane);
+    int used = 0;
+    for (int i = 0; i < INSTRUMENTS; i++) if (instr_lane[i] == lane && holds_relation(i)) used++;
+    return used;
+  endfunction
+
+  // Expected INSTR_STATUS of an INSTR_CMD write of value to instrument.
+  // phase_now holds the phase of every instrument as the router holds it,
+  // in-band changes included.
+  function int table_status(int instrument, table_entry_t value, bit stopped, ref int phase_now[INSTRUMENTS]);
+    table_entry_t current = entry(instrument);
+    int front = value.front;
+    int back = value.back;
+    int spreads[$];
+
+    if (!stopped) return TBL_RUNNING;
+
+    // Entry that holds a relation now
+    if (holds_relation(instrument)) begin
+      if (is_spread(instrument) && (!value.configured || value.kind != KIND_SPREAD)) begin
+        if (phase_now[instrument] == PHASE_OPEN || phase_now[current.front] == PHASE_OPEN ||
+            phase_now[current.back] == PHASE_OPEN)
+          return TBL_OPEN;
+        return TBL_OK;
+      end
+      if (value.lane != current.lane || value.local_index != current.local_index || value.base != current.base ||
+          value.kind != current.kind || value.configured != current.configured ||
+          value.phase != phase_now[instrument])
+        return TBL_LOCKED;
+      if (is_spread(instrument) && (front != current.front || back != current.back)) return TBL_LOCKED;
+      return TBL_OK;
+    end
+
+    // New spread
+    if (value.configured && value.kind == KIND_SPREAD) begin
+      int needed = 1;
+      int legs[2] = '{front, back};
+      if (front == back || front == instrument || back == instrument) return TBL_LEGS;
+      foreach (legs[k]) begin
+        if (legs[k] < 0 || legs[k] >= INSTRUMENTS) return TBL_LEGS;
+        if (!instr_configured[legs[k]] || instr_kind[legs[k]] != KIND_OUTRIGHT || instr_lane[legs[k]] != value.lane)
+          return TBL_LEGS;
+      end
+      if (value.phase == PHASE_OPEN || phase_now[front] == PHASE_OPEN || phase_now[back] == PHASE_OPEN)
+        return TBL_OPEN;
+      spreads_of(front, spreads);
+      if (spreads.size() >= 2) return TBL_LEG_FULL;
+      spreads_of(back, spreads);
+      if (spreads.size() >= 2) return TBL_LEG_FULL;
+      for (int s = 0; s < INSTRUMENTS; s++)
+        if (is_spread(s) && ((instr_front[s] == front && instr_back[s] == back) ||
+                             (instr_front[s] == back && instr_back[s] == front)))
+          return TBL_SAME_LEGS;
+      if (!holds_relation(front)) needed++;
+      if (!holds_relation(back)) needed++;
+      if (relation_slots_used(value.lane) + needed > RELATION_SLOTS) return TBL_SLOTS;
+    end
+    return TBL_OK;
   endfunction
 
   function longint ring_records();

@@ -97,8 +97,30 @@ typedef enum int {
   MD_TRADE     = 2,
   MD_PHASE     = 3,
   MD_AUCTION   = 4,
-  MD_REFERENCE = 5
+  MD_REFERENCE = 5,
+  MD_IMPLIED   = 6
 } md_kind_e;
+
+typedef enum int {
+  KIND_OUTRIGHT = 0,
+  KIND_SPREAD   = 1
+} instrument_kind_e;
+
+typedef enum int {
+  TBL_OK        = 0,
+  TBL_RUNNING   = 1,
+  TBL_LEGS      = 2,
+  TBL_LEG_FULL  = 3,
+  TBL_SAME_LEGS = 4,
+  TBL_SLOTS     = 5,
+  TBL_LOCKED    = 6,
+  TBL_OPEN      = 7
+} table_status_e;
+
+// Relation slots of one lane and the width of the level constant
+localparam int RELATION_SLOTS = 64;
+localparam int OFFSET_MIN     = -2048;
+localparam int OFFSET_MAX     = 2047;
 
 // Corner events that the models report to coverage
 typedef enum int {
@@ -182,8 +204,10 @@ typedef struct packed {
 // Execution report, one beat
 // ----------------------------------------------------------------------------
 // Bits 251:204 carry the client ID, or the fill price and leaves in a fill.
+// Bit 252 marks an implied fill.
 typedef struct packed {
-  logic [3:0]  reserved;
+  logic [2:0]  reserved;
+  logic        implied;
   logic [47:0] tail;
   logic [15:0] quantity;
   logic [25:0] order_id;
@@ -202,7 +226,8 @@ typedef struct packed {
 // Market-data update, one beat
 // ----------------------------------------------------------------------------
 typedef struct packed {
-  logic [12:0] reserved;
+  logic [11:0] reserved;
+  logic        implied;
   logic        auction;
   logic [31:0] imbalance;
   logic [1:0]  phase;
@@ -215,6 +240,32 @@ typedef struct packed {
   logic [63:0] global_seq;
   logic [63:0] channel_seq;
 } md_t;
+
+// ----------------------------------------------------------------------------
+// Implied top update, one or two tops a beat
+// ----------------------------------------------------------------------------
+typedef struct packed {
+  logic [31:0] quantity;
+  logic [7:0]  level;
+  logic        exists;
+  logic        side;
+  logic [9:0]  instrument;
+} implied_top_t;
+
+typedef struct packed {
+  implied_top_t second;
+  logic         two;
+  implied_top_t first;
+} implied_pair_t;
+
+typedef struct packed {
+  logic [17:0]   reserved;
+  implied_pair_t pair;
+  logic          late;
+  logic [3:0]    kind;
+  logic [63:0]   global_seq;
+  logic [63:0]   channel_seq;
+} md_implied_t;
 
 // ----------------------------------------------------------------------------
 // Order ID fields
