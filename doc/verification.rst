@@ -131,6 +131,88 @@ and that filled plus open plus cancelled equals the original quantity of
 every order touched. A replace adds its change of open quantity to the
 original quantity. At the end of a test every order is checked again.
 
+Implied spread model
+--------------------
+
+The book model holds the instrument table as the router holds it: the
+configured flag, kind, legs, phase and reference price of every entry. Lane,
+local index and base are taken from the configuration, because they cannot
+change while an entry holds a relation. Spread entries are written through
+the INSTR registers only, as software writes them. Before each write the
+environment works out the outcome from the table rules of the implied spread
+specification, in their order, with the phases that the stimulus has set
+in-band, and checks INSTR_STATUS and PSLVERR against it. An accepted write
+goes into the stimulus model at once and into the checking model from the
+sequence number that NEXT_SEQ shows while the engine is stopped.
+
+The model keeps a phase flag per instrument, as the lane does. The flag is
+set when the uncross of the instrument ends and cleared when an instrument
+in a relation leaves OPEN. A relation is active while the flags of its three
+instruments are set.
+
+Implied levels are computed from the best levels of the two source books and
+the saturated offset of the relation. The sweep takes at each step the best
+of the real opposite level and the implied price of each active relation of
+the instrument, the real level first at equal price and the lower spread
+number first among relations. A real level is swept whole before the next
+step, because real fills cannot change a source book. An implied fill takes
+the smallest of the aggressor's remainder and the shown parts of both source
+heads. It gives the three fill reports, the three trades and the two level
+updates in the specified order, and an iceberg head is refreshed at the back
+of its level. Self-trade prevention compares the aggressor with both heads
+before the fill. FOK orders see real liquidity only. A post-only add or
+replace in OPEN is rejected when it reaches the real or the implied opposite
+best, and this includes a replace that keeps its place, because a resting
+order can lie through an implied cross.
+
+After every message, and for a broadcast after the part of each enabled
+lane, the model computes the implied top of every instrument and side of the
+lane that holds a relation. Every top that differs from the last one
+published is published, in ascending instrument order and bid before ask,
+two to a beat. Comparing after every message gives the same beats as the
+triggers of the specification, because a top changes only with a source
+best price, a source best total or the activity of a relation.
+
+The check that no book is crossed in OPEN covers real books only, because
+the books of a relation may imply a cross among resting orders. The model
+reads three points of the specification as follows. The two source orders
+of an implied fill free their slots in source order. The phase flags of a
+new relation start clear, which the table rules allow because none of its
+instruments is OPEN when it is written. A top without a price keeps its
+instrument and side, with level and quantity 0.
+
+The following table gives the table helpers of the environment.
+
+.. table:: Instrument table helpers
+
+   =========================== ================================================
+   Helper                      Function
+   =========================== ================================================
+   ``strip_tables``            Eight strips of four outrights with their three
+                               consecutive spreads and one outright without
+                               spreads, 64 instruments outside OPEN on the
+                               lanes of the build. Leg step and band shift
+                               differ per strip, so some spreads trade at
+                               negative prices and the level offset differs.
+   ``write_entry``             One INSTR_CMD write of an entry, with
+                               INSTR_STATUS and PSLVERR checked against the
+                               rules
+   ``write_spread``            A new spread on its front leg's lane, with its
+                               band centred on base(front) - base(back)
+   ``remove_spread``           The spread entry written with configured clear
+   ``read_entry``              An INSTR_CMD read, links and link-valid bits
+                               included
+   ``expected_table_status``   The outcome that the rules give for a write now
+   =========================== ================================================
+
+The scoreboard decodes an implied top beat (type 6) into its two tops and
+compares each field. The implied flag of fill reports (bit 252) and of trade
+updates (bit 243) is compared with the other fields of the beat. The
+covergroups ``implied_fill_cg`` (target spread, front or back, by side) and
+``implied_stp_cg`` (mode, by same-firm head) sample the model, and
+``implied_top_cg`` (one or two tops, with and without a price) the received
+beats.
+
 Scoreboard
 ----------
 
@@ -1801,4 +1883,4 @@ All five pass with the counts above, as do the other seven runs of
 round of RTL changes.
 
 Continuous Integration
-===============
+======================
