@@ -34,7 +34,11 @@ class hsm_tb_traffic;
   int market_percent    = 3;
   int post_only_percent = 6;
   int phase_percent     = 0;
+  bit spread_mix        = 0;
   int messages_sent;
+  int relation_legs[$];
+  int relation_spreads[$];
+  bit relations_found;
 
   function new(hsm_tb_env env, bit [63:0] stream_seed, bit [63:0] timing_seed);
     this.env = env;
@@ -59,6 +63,7 @@ class hsm_tb_traffic;
     shadow_book.reset();
     client_tag = client_start;
     messages_sent = 0;
+    relations_found = 0;
   endfunction
 
   function msg_t blank(int session, int kind);
@@ -189,6 +194,10 @@ class hsm_tb_traffic;
     bit crossing = random.chance(cross_percent);
     int best = shadow_book.best_level(instrument, !side);
     int level;
+    if (spread_mix) begin
+      int implied = implied_level(instrument, !side);
+      if (implied >= 0 && (best < 0 || (side ? implied > best : implied < best))) best = implied;
+    end
     if (crossing) begin
       if (best >= 0) level = side ? best - random.range(0, 3) : best + random.range(0, 3);
       else level = side ? 128 - random.range(0, 6) : 128 + random.range(0, 6);
@@ -295,7 +304,8 @@ class hsm_tb_traffic;
     roll -= mass_percent;
     // Skipped when off, so streams without phase changes stay as they were
     if (phase_percent > 0 && roll < phase_percent) begin
-      random_phase(port);
+      if (spread_mix) random_relation_phase(port);
+      else random_phase(port);
       return;
     end
     roll -= phase_percent;
@@ -314,6 +324,72 @@ class hsm_tb_traffic;
     int phase = roll < 40 ? PHASE_OPEN : roll < 65 ? PHASE_PREOPEN : roll < 85 ? PHASE_HALTED : PHASE_CLOSED;
     bit all = random.chance(5);
     int instrument = random.below(instruments < 8 ? instruments : 8);
+    send(control(port * 256, ACTION_PHASE, all ? 0 : instrument, all, phase), port);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Spread mix
+  // --------------------------------------------------------------------------
+  // Best implied level of a book side as the shadow book implies it, -1 when
+  // there is none. It only aims the stimulus, the model decides the outcome.
+  function int implied_level(int instrument, bit side);
+    int best = -1;
+    for (int spread = 0; spread < instruments; spread++) begin
+      int front, back, offset, first, second, level;
+      if (!config_.is_spread(spread)) continue;
+      front = config_.instr_front[spread];
+      back = config_.instr_back[spread];
+      if (instrument != spread && instrument != front && instrument != back) continue;
+      if (shadow_book.phase[spread] != PHASE_OPEN || shadow_book.phase[front] != PHASE_OPEN ||
+          shadow_book.phase[back] != PHASE_OPEN)
+        continue;
+      offset = base(front) - base(back) - base(spread);
+      if (instrument == spread) begin
+        first = shadow_book.best_level(front, side);
+        second = shadow_book.best_level(back, !side);
+        level = first - second + offset;
+      end else if (instrument == front) begin
+        first = shadow_book.best_level(spread, side);
+        second = shadow_book.best_level(back, side);
+        level = first + second - offset;
+      end else begin
+        first = shadow_book.best_level(front, side);
+        second = shadow_book.best_level(spread, !side);
+        level = first - second + offset;
+      end
+      if (first < 0 || second < 0 || level < 0 || level >= LEVELS) continue;
+      if (best < 0 || (side ? level < best : level > best)) best = level;
+    end
+    return best;
+  endfunction
+
+  // Legs and spreads of the table, found once per stream
+  function void find_relations();
+    relation_legs.delete();
+    relation_spreads.delete();
+    for (int i = 0; i < instruments; i++) begin
+      if (config_.is_spread(i)) relation_spreads.push_back(i);
+      else if (config_.holds_relation(i)) relation_legs.push_back(i);
+    end
+    relations_found = 1;
+  endfunction
+
+  // Phase change of a leg, now and then of a spread or of every instrument.
+  // A leg that leaves OPEN deactivates up to two relations, and its return
+  // runs an uncross that ignores implied liquidity.
+  function void random_relation_phase(int port);
+    int roll = random.below(100);
+    int phase = roll < 45 ? PHASE_OPEN : roll < 65 ? PHASE_HALTED : roll < 90 ? PHASE_PREOPEN : PHASE_CLOSED;
+    bit all = random.chance(4);
+    int instrument;
+    if (!relations_found) find_relations();
+    if (relation_legs.size() == 0) begin
+      random_phase(port);
+      return;
+    end
+    if (relation_spreads.size() > 0 && random.chance(25))
+      instrument = relation_spreads[random.below(relation_spreads.size())];
+    else instrument = relation_legs[random.below(relation_legs.size())];
     send(control(port * 256, ACTION_PHASE, all ? 0 : instrument, all, phase), port);
   endfunction
 
