@@ -763,33 +763,49 @@ sources.
 Tops step
 ---------
 
-``tops_start`` starts the step while ``tops_owns`` is held. The step first
-fetches every unknown side of the marked relations. A side whose best is
-unknown drives ``fetch_instr`` for the best lookup, writes the result into
-the book copy and, when the side is not empty, reads the level with
-``fetch_read``. A side whose best is known and whose total is unknown is
-read at once. The step then lays out the slots of the marked relations by
-rank and takes one every two cycles, lowest instrument number first. A
-four-stage pipeline forms the bid and then the ask of each slot, with both
-relations of an outright combined and their quantities summed at equal
-price, and compares each with the last published top. The differences go
-to a queue of 16 tops and leave two to an ``EVT_IMPLIED_TOP`` event in
-cycles with ``go``. The last event of a step may carry one. In a cycle with
-no request the marks are cleared and ``tops_done`` pulses. The book must
-not be written during the step. The following table gives the cycles of the
-step with ``go`` held high.
+``tops_start`` starts the step while ``tops_owns`` is held, in the cycle
+after the command engine has found the book settled. The first slot and
+the first fetch are chosen in the cycle before. The step fetches every
+unknown side of the marked relations. One best lookup through
+``fetch_instr`` serves both sides of an instrument, and a side that is not
+empty then reads its level with ``fetch_read``. The step then takes the
+slots of the marked relations one a cycle, lowest instrument number first
+by the rank that each relation write keeps, forms the bid and the ask of a
+slot together, with both relations of an outright combined and their
+quantities summed at equal price, and compares both with the last
+published tops. A slot marked only because its own book changed is not
+formed again, because its own tops do not read its own book. Changed tops
+leave in the cycle of their compare, two to an ``EVT_IMPLIED_TOP`` event,
+paired with a top left waiting, and only in cycles with ``go``. The last
+event of a step may carry one top. In a cycle with no request the marks
+are cleared and ``tops_done`` pulses. The book must not be written during
+the step. The following table gives its cycles from the ``tops_start``
+cycle with ``go`` held high.
 
-.. table:: Tops step cycles
+.. table:: Tops step
 
-   ========================================= =================================
-   Part                                      Cycles
-   ========================================= =================================
-   Fetch of a side with unknown best         5, or 3 when the side is empty
-   Fetch of a side with unknown total only   3
-   Each slot of a marked relation            2 (bid and ask)
-   Start, rank layout and drain              about 10
-   Best change of a leg of two spreads       19 (measured, five slots)
-   ========================================= =================================
+   ======== ============================== ======================================
+   Phase    Cycles                         Work
+   ======== ============================== ======================================
+   Fetch    1 a side, from cycle 0         Level read of a marked side whose best
+                                           is known and whose total is not
+   \        2 for the first side of an     Best lookup of both sides, then best
+            unknown best, 1 for the other  written and level read. No lookup is
+                                           made in cycle 0
+   Settle   1                              After a fetch that read a level
+   Slots    1 a slot                       Slots with a changed source or
+                                           activity, by ascending instrument
+                                           number
+   Tops     2                              Tops formed and compared. Changed tops
+                                           leave two to an event
+   End      1                              ``tops_done``, no request
+   ======== ============================== ======================================
+
+A change of the best of an outright in two spreads marks five slots and
+changes four tops, and its step takes 7 cycles without a fetch
+(``implied_cycles``). A cancel that empties that best reads the new best
+level once and takes 9. The activation of two relations with ten level
+reads takes 26.
 
 Checker
 -------
@@ -803,7 +819,10 @@ Checker
    ===================== ====================================================
    ``a_cfg_spacing``     Relation writes at least 8 cycles apart
    ``a_cfg_idle``        A relation write only while the unit is idle
-   ``a_start_idle``      ``tops_start`` only when idle and with ``tops_owns``
+   ``a_start_idle``      ``tops_start`` only with ``tops_owns`` and after an
+                         idle cycle
+   ``a_start_settled``   ``tops_start`` no earlier than two cycles after a
+                         book write
    ``a_owned``           ``tops_owns`` held for the whole step
    ``a_no_book_write``   No level or best write during the step
    ``a_lookup``          The best lookup driven by ``fetch_instr``
@@ -871,6 +890,9 @@ the implied price table. The following table lists the tests.
                         seeds 1 and 2 and 12,000 on seed 3
    ``implied_full_*``   The slot test and 3,000 random steps at 256 lane
                         instruments
+   ``implied_cycles``   Cycles of the tops step for a best change of an
+                        outright in two spreads (at most 8) and for a cancel
+                        that empties that best (at most 10)
    ==================== =====================================================
 
 Flow control
