@@ -213,7 +213,8 @@ An FOK order uses real liquidity only, in its pre-check and in its fills,
 because an exact pre-check over implied depth would need a walk of two
 books per relation. A post-only add or replace is rejected with POST_ONLY
 when its price reaches the real opposite best or the implied opposite
-best. The uncross ignores implied liquidity, and self-trade prevention has
+best. This includes a replace that keeps its place, which can reach an
+implied price through an implied cross (section 4.4). The uncross ignores implied liquidity, and self-trade prevention has
 no part in it.
 
 4.4 Implied crosses

@@ -378,6 +378,80 @@ the list and is tracked as a known issue.
 The port disable and re-enable rule is tested only at unit level
 (``ingress_enable``, ``seq_reenable``).
 
+Implied spread matching
+-----------------------
+
+The implied spread tests run on the strip table or on a few hand-set
+relations, and every beat is compared with the model through the
+scoreboard. Each directed test also checks its outputs against values
+worked out by hand, once on the beats at the ports and once on the
+model's beats, so that a disagreement of the model shows apart from a
+design fault. The following table gives the tests with their status on
+this tree.
+
+.. table:: Implied spread tests
+
+   =============================== ============================================ ========
+   Test                            Content                                      Status
+   =============================== ============================================ ========
+   top_implied_in_out              Implied in and out with spread, front-leg     pass
+                                   and back-leg aggressors, buy and sell, every
+                                   report, leaves and trade side
+   top_implied_priority            Real fills before implied at equal price,     pass
+                                   two spreads of one outright with the lower
+                                   spread first, equal tops summed
+   top_implied_strip               A new best bid of the middle leg of two       pass
+                                   spreads changes four tops, which go to none
+                                   on cancel
+   top_implied_stp                 Each STP mode mid-sweep on the first and      pass
+                                   the second source and on both heads
+   top_implied_iceberg             Iceberg at the first and the second source    pass
+                                   head refreshed at the back
+   top_implied_band_edges          Levels 0 and 255 of each band and one tick    pass
+                                   beyond, negative spread prices
+   top_implied_fok                 FOK on real liquidity only, filled from real  pass
+                                   or cancelled when only implied would cover
+   top_implied_post_only           Post-only add and replace rejected by         pass
+                                   implied liquidity, one tick short rests
+   top_implied_post_only_cross     Replaces at their own price through an        pass
+                                   implied cross
+   top_implied_order_types         Market, IOC and crossing replace take         pass
+                                   implied liquidity
+   top_implied_halt_reopen         A leg halted (tops to none) and reopened      pass
+                                   with its uncross, also through an
+                                   all-instruments walk
+   top_implied_mass_kill           Mass cancel and kill over related books,      pass
+                                   tops once at the end
+   top_implied_table               Every refused table write with INSTR_STATUS   pass
+                                   and PSLVERR, rule order, reference-only
+                                   write, links read back, removal
+   top_implied_table_slots         Full size: 64 relation slots a lane, SLOTS,   pass
+                                   slots returned on removal
+   top_implied_review_i1           Design review finding I1, back to back, with  pass
+                                   a stall and with the outputs held
+   top_implied_review_i2           Finding I2, activation total and removal      pass
+   top_implied_review_i5           Finding I5, an order resting through an       pass
+                                   implied price outside its band
+   top_implied_random_s1 to s3,    3,000 random messages of every type on the    pass
+   top_implied_random_l4           strip table with leg phase changes
+   top_implied_replay              The spread stream under two backpressure,     pass
+                                   DRAM and jitter settings, identical outputs
+   top_implied_figure_throughput   Release rate of the spread mix on four lanes  pass
+   top_implied_figure_hot          Hot strip outright in two spreads             missed
+   top_implied_figure_latency      Acknowledgement and first implied fill        pass
+   top_implied_figure_cycles       Cycles of implied fills and of commands with  missed
+                                   relations
+   top_implied_figure_sram         Lane SRAM accesses of adds and cancels with   pass
+                                   relations
+   long_implied_random_s1 to s5    200,000 random messages on the strip table,   pass
+                                   ``make test-long``, s5 on four lanes
+   =============================== ============================================ ========
+
+The two missed figures are listed in ``dv/known_issues.txt``. The five
+long runs gave 4,938 to 6,248 implied fills a seed, each equal to the
+model's, and took 380 to 1,930 s each. Running all five at once on the
+8-core machine ran out of memory, so they were run two or three at a time.
+
 Session protection and counters
 -------------------------------
 
