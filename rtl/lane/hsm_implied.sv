@@ -37,7 +37,6 @@ module hsm_implied
   logic                              slot_used         [SLOTS];
   logic          [LOCAL_INSTR_W-1:0] slot_local        [SLOTS];
   logic          [      INSTR_W-1:0] slot_instrument   [SLOTS];
-  logic          [      PRICE_W-1:0] slot_base         [SLOTS];
   logic                              slot_open         [SLOTS];
   logic                              link_valid        [SLOTS] [LINKS];
   logic                              link_front        [SLOTS] [LINKS];
@@ -45,6 +44,10 @@ module hsm_implied
   logic          [LOCAL_INSTR_W-1:0] link_b_local      [SLOTS] [LINKS];
   logic          [ SLOT_INDEX_W-1:0] link_a_slot       [SLOTS] [LINKS];
   logic          [ SLOT_INDEX_W-1:0] link_b_slot       [SLOTS] [LINKS];
+  logic          [      INSTR_W-1:0] link_a_instrument [SLOTS] [LINKS];
+  logic          [      INSTR_W-1:0] link_b_instrument [SLOTS] [LINKS];
+  logic          [      PRICE_W-1:0] link_a_base       [SLOTS] [LINKS];
+  logic          [      PRICE_W-1:0] link_b_base       [SLOTS] [LINKS];
   logic signed   [ REL_OFFSET_W-1:0] link_offset       [SLOTS] [LINKS];
   logic                              link_a_open       [SLOTS] [LINKS];
   logic                              link_b_open       [SLOTS] [LINKS];
@@ -85,16 +88,19 @@ module hsm_implied
   /* verilator lint_on UNUSEDSIGNAL */
   logic                              cfg_idle;
   logic                              cfg_link;
+  logic                              cfg_match;
   logic                              cfg_remove;
   logic          [ SLOT_INDEX_W-1:0] member_slot       [    3];
+  logic          [        SLOTS-1:0] member_hot        [    3];
+  logic          [        SLOTS-1:0] spread_below;
   logic          [LOCAL_INSTR_W-1:0] member_local;
   logic          [      INSTR_W-1:0] member_instrument;
-  logic          [      PRICE_W-1:0] member_base;
   logic          [ SLOT_INDEX_W-1:0] rank              [SLOTS];
 
   hsm_implied_config #(
-      .SLOTS       (SLOTS),
-      .SLOT_INDEX_W(SLOT_INDEX_W)
+      .LANE_INSTRUMENTS(LANE_INSTRUMENTS),
+      .SLOTS           (SLOTS),
+      .SLOT_INDEX_W    (SLOT_INDEX_W)
   ) u_config (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -107,13 +113,16 @@ module hsm_implied
       .rel              (rel),
       .cfg_idle         (cfg_idle),
       .cfg_link         (cfg_link),
+      .cfg_match        (cfg_match),
       .cfg_remove       (cfg_remove),
       .member_slot      (member_slot),
+      .member_hot       (member_hot),
+      .spread_below     (spread_below),
       .member_local     (member_local),
       .member_instrument(member_instrument),
-      .member_base      (member_base),
       .slot_init        (slot_init),
-      .rank             (rank)
+      .rank             (rank),
+      .related          (port.related)
   );
 
   // ==========================================================================
@@ -121,7 +130,10 @@ module hsm_implied
   // ==========================================================================
 
   // Best updates come from the engines and, during a tops step, from the
-  // fetched best prices. The two never meet in one cycle.
+  // fetched best prices. The two never meet in one cycle, because the book
+  // is not written during a step, so the bus is steered by the step state
+  // and the late best_write only qualifies it.
+  logic                      stepping;
   logic                      fetch_update;
   logic  [LOCAL_INSTR_W-1:0] fetch_update_instr;
   logic                      fetch_update_side;
@@ -133,9 +145,9 @@ module hsm_implied
   best_t                     best_bus_value;
 
   assign best_bus       = book.best_write || fetch_update;
-  assign best_bus_instr = book.best_write ? book.best_write_instr : fetch_update_instr;
-  assign best_bus_side  = book.best_write ? book.best_write_side : fetch_update_side;
-  assign best_bus_value = book.best_write ? book.best_write_value : fetch_update_value;
+  assign best_bus_instr = stepping ? fetch_update_instr : book.best_write_instr;
+  assign best_bus_side  = stepping ? fetch_update_side : book.best_write_side;
+  assign best_bus_value = stepping ? fetch_update_value : book.best_write_value;
 
   // Level reads give their data in the next cycle. A read under
   // read_occupied is made only when its level is occupied, as in the ladder.
@@ -167,9 +179,11 @@ module hsm_implied
   end
 
   // Changes by instrument, one flag per port, formed by the slot of that
-  // instrument and read by the slots that hold it as a source. They are
-  // registered with the instrument, so the marks follow one cycle after the
-  // book copy and the compare of a new total stays out of the mark path.
+  // instrument and read by the slots that hold it as a source. The flags
+  // stay in their slots until the next cycle, so the marks follow one cycle
+  // after the book copy and the reduction over the slots is made there.
+  logic [        SLOTS-1:0] own_best_hit;
+  logic [        SLOTS-1:0] own_write_hit;
   logic [        SLOTS-1:0] best_changed;
   logic [        SLOTS-1:0] write_changed;
   logic [        SLOTS-1:0] read_changed;
@@ -181,33 +195,24 @@ module hsm_implied
   logic [LOCAL_INSTR_W-1:0] read_change_instr;
   logic                     own_change         [SLOTS];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      best_change  <= 1'b0;
-      write_change <= 1'b0;
-      read_change  <= 1'b0;
-    end else if ((best_change != |best_changed) || (write_change != |write_changed) ||
-                 (read_change != |read_changed)) begin
-      best_change  <= |best_changed;
-      write_change <= |write_changed;
-      read_change  <= |read_changed;
-    end
-  end
+  assign best_change  = |best_changed;
+  assign write_change = |write_changed;
+  assign read_change  = |read_changed;
 
   always_ff @(posedge clk) begin
-    if (|best_changed) begin
+    if (|own_best_hit) begin
       best_change_instr <= best_bus_instr;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (|write_changed) begin
+    if (|own_write_hit) begin
       write_change_instr <= book.write_instr;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (|read_changed) begin
+    if (read_pending) begin
       read_change_instr <= read_pending_instr;
     end
   end
@@ -231,6 +236,8 @@ module hsm_implied
     logic side_changed[2];
     logic own_changed;
     logic unknown_set;
+    logic link_match[LINKS];
+    logic drop_q[LINKS];
     logic link_drop[LINKS];
     logic active_next[LINKS];
     logic a_open_next[LINKS];
@@ -248,18 +255,26 @@ module hsm_implied
 
     // Relation copy
     assign link_add = cfg_link && slot_used[s] &&
-        ((member_slot[MEMBER_SPREAD] == SLOT_INDEX_W'(s)) ||
-         (member_slot[MEMBER_FRONT] == SLOT_INDEX_W'(s)) ||
-         (member_slot[MEMBER_BACK] == SLOT_INDEX_W'(s)));
+        (member_hot[MEMBER_SPREAD][s] || member_hot[MEMBER_FRONT][s] ||
+         member_hot[MEMBER_BACK][s]);
     assign link_index = link_valid[s][0];
 
+    // Links of a removal, matched a cycle before the drop
     for (genvar j = 0; j < LINKS; j++) begin : g_drop
-      assign link_drop[j] = cfg_remove && slot_used[s] && link_valid[s][j] &&
+      assign link_match[j] = slot_used[s] && link_valid[s][j] &&
           (((slot_local[s] == rel.spread_local) && (j == 0)) ||
            ((slot_local[s] == rel.front_local) && link_front[s][j] &&
             (link_a_local[s][j] == rel.spread_local)) ||
            ((slot_local[s] == rel.back_local) && !link_front[s][j] &&
             (link_b_local[s][j] == rel.spread_local)));
+
+      always_ff @(posedge clk) begin
+        if (cfg_match) begin
+          drop_q[j] <= link_match[j];
+        end
+      end
+
+      assign link_drop[j] = cfg_remove && drop_q[j];
     end
 
     assign free_now = slot_used[s] && (link_drop[0] || !link_valid[s][0]) &&
@@ -277,7 +292,6 @@ module hsm_implied
       if (slot_init[s]) begin
         slot_local[s]      <= member_local;
         slot_instrument[s] <= member_instrument;
-        slot_base[s]       <= member_base;
       end
     end
 
@@ -310,24 +324,36 @@ module hsm_implied
       // the back takes front and spread.
       always_ff @(posedge clk) begin
         if (add_here) begin
-          if (member_slot[MEMBER_SPREAD] == SLOT_INDEX_W'(s)) begin
-            link_front[s][j]   <= 1'b0;
-            link_a_local[s][j] <= rel.front_local;
-            link_b_local[s][j] <= rel.back_local;
-            link_a_slot[s][j]  <= member_slot[MEMBER_FRONT];
-            link_b_slot[s][j]  <= member_slot[MEMBER_BACK];
-          end else if (member_slot[MEMBER_FRONT] == SLOT_INDEX_W'(s)) begin
-            link_front[s][j]   <= 1'b1;
-            link_a_local[s][j] <= rel.spread_local;
-            link_b_local[s][j] <= rel.back_local;
-            link_a_slot[s][j]  <= member_slot[MEMBER_SPREAD];
-            link_b_slot[s][j]  <= member_slot[MEMBER_BACK];
+          if (member_hot[MEMBER_SPREAD][s]) begin
+            link_front[s][j]        <= 1'b0;
+            link_a_local[s][j]      <= rel.front_local;
+            link_b_local[s][j]      <= rel.back_local;
+            link_a_slot[s][j]       <= member_slot[MEMBER_FRONT];
+            link_b_slot[s][j]       <= member_slot[MEMBER_BACK];
+            link_a_instrument[s][j] <= rel.front;
+            link_b_instrument[s][j] <= rel.back;
+            link_a_base[s][j]       <= rel.front_base;
+            link_b_base[s][j]       <= rel.back_base;
+          end else if (member_hot[MEMBER_FRONT][s]) begin
+            link_front[s][j]        <= 1'b1;
+            link_a_local[s][j]      <= rel.spread_local;
+            link_b_local[s][j]      <= rel.back_local;
+            link_a_slot[s][j]       <= member_slot[MEMBER_SPREAD];
+            link_b_slot[s][j]       <= member_slot[MEMBER_BACK];
+            link_a_instrument[s][j] <= rel.spread;
+            link_b_instrument[s][j] <= rel.back;
+            link_a_base[s][j]       <= rel.spread_base;
+            link_b_base[s][j]       <= rel.back_base;
           end else begin
-            link_front[s][j]   <= 1'b0;
-            link_a_local[s][j] <= rel.front_local;
-            link_b_local[s][j] <= rel.spread_local;
-            link_a_slot[s][j]  <= member_slot[MEMBER_FRONT];
-            link_b_slot[s][j]  <= member_slot[MEMBER_SPREAD];
+            link_front[s][j]        <= 1'b0;
+            link_a_local[s][j]      <= rel.front_local;
+            link_b_local[s][j]      <= rel.spread_local;
+            link_a_slot[s][j]       <= member_slot[MEMBER_FRONT];
+            link_b_slot[s][j]       <= member_slot[MEMBER_SPREAD];
+            link_a_instrument[s][j] <= rel.front;
+            link_b_instrument[s][j] <= rel.spread;
+            link_a_base[s][j]       <= rel.front_base;
+            link_b_base[s][j]       <= rel.spread_base;
           end
           link_offset[s][j] <= rel.offset;
         end
@@ -437,16 +463,16 @@ module hsm_implied
 
     // Ties of two relations go to the spread with the lower instrument
     // number, which is fixed when the second relation is added
-    logic               held;
-    logic [INSTR_W-1:0] held_spread;
+    logic held;
+    logic held_lower;
 
     assign held = !link_index;
-    assign held_spread = link_front[s][held] ? slot_instrument[link_a_slot[s][held]] :
-        slot_instrument[link_b_slot[s][held]];
+    assign held_lower = link_front[s][held] ? spread_below[link_a_slot[s][held]] :
+        spread_below[link_b_slot[s][held]];
 
     always_ff @(posedge clk) begin
       if (link_add && link_valid[s][held]) begin
-        prefer_second[s] <= link_index ? (rel.spread < held_spread) : (held_spread < rel.spread);
+        prefer_second[s] <= link_index ? !held_lower : held_lower;
       end
     end
 
@@ -460,15 +486,25 @@ module hsm_implied
       logic                best_known_next;
       logic                total_known_next;
       logic  [TOTAL_W-1:0] total_next;
+      logic                best_moved;
+      logic                write_at_best;
+      logic                read_at_best;
+      logic                total_changed;
 
       assign best_hit = own_best && (best_bus_side == 1'(d));
       assign best_next = best_hit ? best_bus_value : best[s][d];
       assign same_best = best_known[s][d] && (best[s][d].valid == best_bus_value.valid) &&
           (!best_bus_value.valid || (best[s][d].level == best_bus_value.level));
-      assign write_hit = own_write && (book.write_side == 1'(d)) && best_next.valid &&
-          (book.write_level == best_next.level);
-      assign read_hit = own_read && (read_pending_side == 1'(d)) && best_next.valid &&
-          (read_pending_level == best_next.level);
+
+      // Level compares with the old and the new best, picked by the hit
+      assign write_at_best = best_hit ?
+          (best_bus_value.valid && (book.write_level == best_bus_value.level)) :
+          (best[s][d].valid && (book.write_level == best[s][d].level));
+      assign read_at_best = best_hit ?
+          (best_bus_value.valid && (read_pending_level == best_bus_value.level)) :
+          (best[s][d].valid && (read_pending_level == best[s][d].level));
+      assign write_hit = own_write && (book.write_side == 1'(d)) && write_at_best;
+      assign read_hit = own_read && (read_pending_side == 1'(d)) && read_at_best;
 
       always_comb begin
         total_next       = total[s][d];
@@ -493,14 +529,28 @@ module hsm_implied
         end
       end
 
-      assign side_changed[d] = (best_next.valid != best[s][d].valid) ||
-          (best_next.valid && (best_next.level != best[s][d].level)) ||
-          (total_next != total[s][d]);
+      // Each candidate total is compared with the register before the hits
+      // pick one, to keep the 32-bit compare off the hit path
+      assign best_moved = best_hit && ((best_bus_value.valid != best[s][d].valid) ||
+                                       (best_bus_value.valid &&
+                                        (best_bus_value.level != best[s][d].level)));
+
+      always_comb begin
+        if (write_hit) begin
+          total_changed = book.write_entry.visible != total[s][d];
+        end else if (read_hit) begin
+          total_changed = book.read_entry.visible != total[s][d];
+        end else begin
+          total_changed = best_hit && !best_bus_value.valid && (total[s][d] != '0);
+        end
+      end
+
+      assign side_changed[d] = best_moved || total_changed;
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           best[s][d] <= '0;
-        end else if (slot_init[s] || (best_hit && (best_next != best[s][d]))) begin
+        end else if (slot_init[s] || (best_hit && (best_bus_value != best[s][d]))) begin
           best[s][d] <= slot_init[s] ? '0 : best_next;
         end
       end
@@ -508,7 +558,7 @@ module hsm_implied
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           total[s][d] <= '0;
-        end else if (slot_init[s] || (total_next != total[s][d])) begin
+        end else if (slot_init[s] || total_changed) begin
           total[s][d] <= slot_init[s] ? '0 : total_next;
         end
       end
@@ -534,9 +584,22 @@ module hsm_implied
         own_change[s] <= own_changed;
       end
     end
-    assign best_changed[s]  = own_best && own_changed;
-    assign write_changed[s] = own_write && own_changed;
-    assign read_changed[s]  = own_read && own_changed;
+    assign own_best_hit[s]  = own_best;
+    assign own_write_hit[s] = own_write;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        best_changed[s]  <= 1'b0;
+        write_changed[s] <= 1'b0;
+        read_changed[s]  <= 1'b0;
+      end else if ((best_changed[s] != (own_best && own_changed)) ||
+                   (write_changed[s] != (own_write && own_changed)) ||
+                   (read_changed[s] != (own_read && own_changed))) begin
+        best_changed[s]  <= own_best && own_changed;
+        write_changed[s] <= own_write && own_changed;
+        read_changed[s]  <= own_read && own_changed;
+      end
+    end
 
     // ========================================================================
     // Implied prices
@@ -576,6 +639,7 @@ module hsm_implied
       logic               any_valid;
       logic [LEVEL_W-1:0] level_next;
       logic               second_better;
+      logic               level_moved;
 
       assign second_better = (d == 0) ? (link_level[s][1][d] > link_level[s][0][d]) :
           (link_level[s][1][d] < link_level[s][0][d]);
@@ -584,12 +648,23 @@ module hsm_implied
       assign any_valid = link_ok[s][0][d] || link_ok[s][1][d];
       assign level_next = !any_valid ? '0 : take_second ? link_level[s][1][d] : link_level[s][0][d];
 
+      // The register is compared with both link levels before the choice
+      always_comb begin
+        if (!any_valid) begin
+          level_moved = cand_level_q[s][d] != '0;
+        end else if (take_second) begin
+          level_moved = cand_level_q[s][d] != link_level[s][1][d];
+        end else begin
+          level_moved = cand_level_q[s][d] != link_level[s][0][d];
+        end
+      end
+
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           cand_valid_q[s][d] <= 1'b0;
           cand_level_q[s][d] <= '0;
           cand_link_q[s][d]  <= 1'b0;
-        end else if ((cand_valid_q[s][d] != any_valid) || (cand_level_q[s][d] != level_next) ||
+        end else if ((cand_valid_q[s][d] != any_valid) || level_moved ||
                      (cand_link_q[s][d] != (any_valid && take_second))) begin
           cand_valid_q[s][d] <= any_valid;
           cand_level_q[s][d] <= level_next;
@@ -600,63 +675,36 @@ module hsm_implied
   end
 
   // ==========================================================================
-  // Related instruments
-  // ==========================================================================
-
-  logic [MAX_LANE_INSTR-1:0] related_next;
-
-  always_comb begin
-    related_next = port.related;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (slot_init[s]) begin
-        related_next[member_local] = 1'b1;
-      end else if (slot_free[s]) begin
-        related_next[slot_local[s]] = 1'b0;
-      end
-    end
-    for (int i = LANE_INSTRUMENTS; i < MAX_LANE_INSTR; i++) begin
-      related_next[i] = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      port.related <= '0;
-    end else if (port.related != related_next) begin
-      port.related <= related_next;
-    end
-  end
-
-  // ==========================================================================
   // Lookup and sweep candidate
   // ==========================================================================
 
   hsm_implied_look #(
-      .SLOTS       (SLOTS),
-      .SLOT_INDEX_W(SLOT_INDEX_W),
-      .LINKS       (LINKS)
+      .SLOTS(SLOTS),
+      .LINKS(LINKS)
   ) u_look (
-      .look_instr     (port.look_instr),
-      .look_side      (port.look_side),
-      .look_valid     (port.look_valid),
-      .look_level     (port.look_level),
-      .cand_instr     (port.cand_instr),
-      .cand_side      (port.cand_side),
-      .cand_valid     (port.cand_valid),
-      .cand_level     (port.cand_level),
-      .cand_source    (port.cand_source),
-      .slot_used      (slot_used),
-      .slot_local     (slot_local),
-      .slot_instrument(slot_instrument),
-      .slot_base      (slot_base),
-      .link_front     (link_front),
-      .link_a_slot    (link_a_slot),
-      .link_b_slot    (link_b_slot),
-      .copy_a         (copy_a),
-      .copy_b         (copy_b),
-      .cand_valid_q   (cand_valid_q),
-      .cand_level_q   (cand_level_q),
-      .cand_link_q    (cand_link_q)
+      .look_instr       (port.look_instr),
+      .look_side        (port.look_side),
+      .look_valid       (port.look_valid),
+      .look_level       (port.look_level),
+      .cand_instr       (port.cand_instr),
+      .cand_side        (port.cand_side),
+      .cand_valid       (port.cand_valid),
+      .cand_level       (port.cand_level),
+      .cand_source      (port.cand_source),
+      .slot_used        (slot_used),
+      .slot_local       (slot_local),
+      .link_front       (link_front),
+      .link_a_local     (link_a_local),
+      .link_b_local     (link_b_local),
+      .link_a_instrument(link_a_instrument),
+      .link_b_instrument(link_b_instrument),
+      .link_a_base      (link_a_base),
+      .link_b_base      (link_b_base),
+      .copy_a           (copy_a),
+      .copy_b           (copy_b),
+      .cand_valid_q     (cand_valid_q),
+      .cand_level_q     (cand_level_q),
+      .cand_link_q      (cand_link_q)
   );
 
   // ==========================================================================
@@ -717,6 +765,7 @@ module hsm_implied
       .link_ok           (link_ok),
       .link_level        (link_level),
       .marks_clear       (marks_clear),
+      .stepping          (stepping),
       .busy              (tops_busy)
   );
 

@@ -7,32 +7,37 @@
 // free slot and the used slots on either side of its instrument number. The
 // second takes the slot and moves the ranks. The links are written in the
 // seventh cycle, so the write ends in time for the next one 8 cycles later.
-// A removal takes one cycle. The rank of a used slot is the position of its
-// instrument number among the used slots, which orders the tops step.
+// A removal matches its links in one cycle, frees them in the next and
+// moves the ranks in the third. The rank of a used slot is the position of
+// its instrument number among the used slots, which orders the tops step.
 module hsm_implied_config
   import hsm_pkg::*;
 #(
-    parameter int SLOTS        = RELATION_SLOTS,
-    parameter int SLOT_INDEX_W = RELATION_SLOT_W
+    parameter int LANE_INSTRUMENTS = 256,
+    parameter int SLOTS            = RELATION_SLOTS,
+    parameter int SLOT_INDEX_W     = RELATION_SLOT_W
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              cfg_relation,
-    input  relation_cfg_t                     cfg_rel,
-    input  logic                              slot_used        [SLOTS],
-    input  logic          [LOCAL_INSTR_W-1:0] slot_local       [SLOTS],
-    input  logic          [      INSTR_W-1:0] slot_instrument  [SLOTS],
-    input  logic          [        SLOTS-1:0] slot_free,
-    output relation_cfg_t                     rel,
-    output logic                              cfg_idle,
-    output logic                              cfg_link,
-    output logic                              cfg_remove,
-    output logic          [ SLOT_INDEX_W-1:0] member_slot      [    3],
-    output logic          [LOCAL_INSTR_W-1:0] member_local,
-    output logic          [      INSTR_W-1:0] member_instrument,
-    output logic          [      PRICE_W-1:0] member_base,
-    output logic          [        SLOTS-1:0] slot_init,
-    output logic          [ SLOT_INDEX_W-1:0] rank             [SLOTS]
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               cfg_relation,
+    input  relation_cfg_t                      cfg_rel,
+    input  logic                               slot_used        [SLOTS],
+    input  logic          [ LOCAL_INSTR_W-1:0] slot_local       [SLOTS],
+    input  logic          [       INSTR_W-1:0] slot_instrument  [SLOTS],
+    input  logic          [         SLOTS-1:0] slot_free,
+    output relation_cfg_t                      rel,
+    output logic                               cfg_idle,
+    output logic                               cfg_link,
+    output logic                               cfg_match,
+    output logic                               cfg_remove,
+    output logic          [  SLOT_INDEX_W-1:0] member_slot      [    3],
+    output logic          [         SLOTS-1:0] member_hot       [    3],
+    output logic          [         SLOTS-1:0] spread_below,
+    output logic          [ LOCAL_INSTR_W-1:0] member_local,
+    output logic          [       INSTR_W-1:0] member_instrument,
+    output logic          [         SLOTS-1:0] slot_init,
+    output logic          [  SLOT_INDEX_W-1:0] rank             [SLOTS],
+    output logic          [MAX_LANE_INSTR-1:0] related
 );
 
   localparam logic [1:0] MEMBER_SPREAD = 2'd0;
@@ -44,7 +49,9 @@ module hsm_implied_config
     CFG_FIND,
     CFG_PLACE,
     CFG_LINK,
-    CFG_REMOVE
+    CFG_MATCH,
+    CFG_REMOVE,
+    CFG_RANK
   } cfg_state_e;
 
   cfg_state_e                    state;
@@ -59,6 +66,7 @@ module hsm_implied_config
   logic                          found_q;
   logic       [SLOT_INDEX_W-1:0] found_index_q;
   logic       [SLOT_INDEX_W-1:0] free_index_q;
+  logic       [       SLOTS-1:0] init_q;
   logic       [       SLOTS-1:0] below_q;
   logic       [       SLOTS-1:0] above_q;
 
@@ -86,11 +94,11 @@ module hsm_implied_config
     case (state)
       CFG_IDLE: begin
         if (cfg_relation) begin
-          state_next  = cfg_rel.add ? CFG_FIND : CFG_REMOVE;
+          state_next  = cfg_rel.add ? CFG_FIND : CFG_MATCH;
           member_next = MEMBER_SPREAD;
         end
       end
-      CFG_FIND: state_next = CFG_PLACE;
+      CFG_FIND:   state_next = CFG_PLACE;
       CFG_PLACE: begin
         if (member == MEMBER_BACK) begin
           state_next = CFG_LINK;
@@ -99,7 +107,9 @@ module hsm_implied_config
           member_next = member + 2'd1;
         end
       end
-      default:  state_next = CFG_IDLE;
+      CFG_MATCH:  state_next = CFG_REMOVE;
+      CFG_REMOVE: state_next = CFG_RANK;
+      default:    state_next = CFG_IDLE;
     endcase
   end
 
@@ -113,6 +123,7 @@ module hsm_implied_config
 
   assign cfg_idle   = state == CFG_IDLE;
   assign cfg_link   = state == CFG_LINK;
+  assign cfg_match  = state == CFG_MATCH;
   assign cfg_remove = state == CFG_REMOVE;
 
   // ==========================================================================
@@ -124,17 +135,14 @@ module hsm_implied_config
       MEMBER_FRONT: begin
         member_local      = rel.front_local;
         member_instrument = rel.front;
-        member_base       = rel.front_base;
       end
       MEMBER_BACK: begin
         member_local      = rel.back_local;
         member_instrument = rel.back;
-        member_base       = rel.back_base;
       end
       default: begin
         member_local      = rel.spread_local;
         member_instrument = rel.spread;
-        member_base       = rel.spread_base;
       end
     endcase
   end
@@ -172,8 +180,19 @@ module hsm_implied_config
       found_index_q <= member_index;
       free_index_q  <= free_index;
       for (int s = 0; s < SLOTS; s++) begin
+        init_q[s]  <= !member_found && (free_index == SLOT_INDEX_W'(s));
         below_q[s] <= slot_used[s] && (slot_instrument[s] < member_instrument);
         above_q[s] <= slot_used[s] && (slot_instrument[s] > member_instrument);
+      end
+    end
+  end
+
+  // Used slots below the new spread, which order its ties with a relation
+  // that a leg already holds
+  always_ff @(posedge clk) begin
+    if ((state == CFG_FIND) && (member == MEMBER_SPREAD)) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        spread_below[s] <= slot_used[s] && (slot_instrument[s] < member_instrument);
       end
     end
   end
@@ -182,12 +201,15 @@ module hsm_implied_config
     for (int m = 0; m < 3; m++) begin
       if ((state == CFG_PLACE) && (member == 2'(m))) begin
         member_slot[m] <= found_q ? found_index_q : free_index_q;
+        for (int s = 0; s < SLOTS; s++) begin
+          member_hot[m][s] <= found_q ? (found_index_q == SLOT_INDEX_W'(s)) : init_q[s];
+        end
       end
     end
   end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_init
-    assign slot_init[s] = (state == CFG_PLACE) && !found_q && (free_index_q == SLOT_INDEX_W'(s));
+    assign slot_init[s] = (state == CFG_PLACE) && init_q[s];
   end
 
   // ==========================================================================
@@ -196,11 +218,12 @@ module hsm_implied_config
 
   // A new slot counts the used slots below its number, and the slots above
   // move up by one. A removal frees up to three slots in one cycle, so each
-  // remaining slot moves down by the freed members below it.
+  // remaining slot moves down by the freed members below it in the next.
   logic                  allocate;
   logic [SLOT_INDEX_W:0] below_count;
-  logic [           2:0] member_freed;
   logic [   INSTR_W-1:0] removed      [3];
+  logic [           2:0] member_freed;
+  logic [           2:0] freed_q;
 
   assign allocate = (state == CFG_PLACE) && !found_q;
 
@@ -224,13 +247,19 @@ module hsm_implied_config
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (state == CFG_REMOVE) begin
+      freed_q <= member_freed;
+    end
+  end
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_rank
     logic [1:0] freed_below;
 
     always_comb begin
       freed_below = '0;
       for (int m = 0; m < 3; m++) begin
-        freed_below = freed_below + 2'(member_freed[m] && (removed[m] < slot_instrument[s]));
+        freed_below = freed_below + 2'(freed_q[m] && (removed[m] < slot_instrument[s]));
       end
     end
 
@@ -239,9 +268,45 @@ module hsm_implied_config
         rank[s] <= below_count[SLOT_INDEX_W-1:0];
       end else if (allocate && above_q[s]) begin
         rank[s] <= rank[s] + 1'b1;
-      end else if (cfg_remove && slot_used[s] && !slot_free[s] && (freed_below != '0)) begin
+      end else if ((state == CFG_RANK) && slot_used[s] && (freed_below != '0)) begin
         rank[s] <= rank[s] - SLOT_INDEX_W'(freed_below);
       end
+    end
+  end
+
+  // ==========================================================================
+  // Related instruments
+  // ==========================================================================
+
+  // A freed slot always holds one of the three members, so the flags are
+  // cleared by member rather than by a search of the freed slots
+  logic [MAX_LANE_INSTR-1:0] related_next;
+  logic [ LOCAL_INSTR_W-1:0] removed_local[3];
+
+  assign removed_local[MEMBER_SPREAD] = rel.spread_local;
+  assign removed_local[MEMBER_FRONT]  = rel.front_local;
+  assign removed_local[MEMBER_BACK]   = rel.back_local;
+
+  always_comb begin
+    related_next = related;
+    for (int m = 0; m < 3; m++) begin
+      if (member_freed[m]) begin
+        related_next[removed_local[m]] = 1'b0;
+      end
+    end
+    if (slot_init != '0) begin
+      related_next[member_local] = 1'b1;
+    end
+    for (int i = LANE_INSTRUMENTS; i < MAX_LANE_INSTR; i++) begin
+      related_next[i] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      related <= '0;
+    end else if (related != related_next) begin
+      related <= related_next;
     end
   end
 

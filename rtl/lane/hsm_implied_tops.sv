@@ -45,6 +45,7 @@ module hsm_implied_tops
     input  logic                       slot_used         [SLOTS],
     input  logic   [ SLOT_INDEX_W-1:0] rank              [SLOTS],
     output logic                       marks_clear,
+    output logic                       stepping,
     output logic                       busy
 );
 
@@ -82,7 +83,8 @@ module hsm_implied_tops
   // when marks and known flags no longer move.
   assign starting  = (state == T_IDLE) && tops_start && tops_owns;
   assign idle_load = (state == T_IDLE) && !starting;
-  assign busy      = (state != T_IDLE) || starting;
+  assign stepping  = state != T_IDLE;
+  assign busy      = stepping || starting;
 
   // ==========================================================================
   // Source fetch
@@ -92,29 +94,29 @@ module hsm_implied_tops
   // unknown, and its level is read when the best is valid. A lookup gives
   // both sides of an instrument, so the second side of the same slot needs
   // no lookup of its own.
-  logic  [       SIDES-1:0] need;
-  logic  [       SIDES-1:0] fetch_left;
-  logic  [       SIDES-1:0] fetch_taken;
-  logic  [       SIDES-1:0] fetch_pool;
-  logic                     fetch_valid;
-  logic  [SIDE_INDEX_W-1:0] fetch_index;
-  logic                     fetch_known;
-  logic                     fetch_look;
-  logic                     fetch_issue;
-  logic                     fetch_load;
-  logic                     look_capture;
-  logic                     look_done;
-  logic  [SLOT_INDEX_W-1:0] look_slot;
-  best_t                    looked       [2];
-  best_t                    issue_value;
+  logic  [        SIDES-1:0] need;
+  logic  [        SIDES-1:0] fetch_left;
+  logic  [        SIDES-1:0] fetch_taken;
+  logic  [        SIDES-1:0] fetch_pool;
+  logic                      fetch_valid;
+  logic  [ SLOT_INDEX_W-1:0] fetch_slot;
+  logic                      fetch_known;
+  logic                      fetch_look;
+  logic                      fetch_issue;
+  logic                      fetch_load;
+  logic                      look_capture;
+  logic                      look_done;
+  logic  [ SLOT_INDEX_W-1:0] look_slot;
+  best_t                     looked       [2];
+  best_t                     issue_value;
 
-  logic                     next_found;
-  logic  [SIDE_INDEX_W-1:0] next_index;
-  logic  [SLOT_INDEX_W-1:0] next_slot;
-  logic                     next_side;
-  logic                     next_known;
-  logic                     next_looked;
-  logic                     next_look;
+  logic                      next_found;
+  logic  [ SIDE_INDEX_W-1:0] next_index;
+  logic                      next_side;
+  logic                      next_known;
+  logic                      next_look;
+  logic  [LOCAL_INSTR_W-1:0] next_instr;
+  logic  [      LEVEL_W-1:0] next_level;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_need
     for (genvar d = 0; d < 2; d++) begin : g_side
@@ -123,26 +125,90 @@ module hsm_implied_tops
     end
   end
 
-  assign fetch_taken = SIDES'(fetch_valid) << fetch_index;
-  assign fetch_pool  = idle_load ? need : (fetch_left & ~fetch_taken);
+  // The idle pool and the pool of the running step are searched side by
+  // side, and tops_start only picks one result, because it arrives late
+  localparam int POOL_IDLE = 0;
+  localparam int POOL_STEP = 1;
 
-  hsm_lane_find #(
-      .WIDTH  (SIDES),
-      .HIGHEST(1'b0)
-  ) u_need_find (
-      .bits (fetch_pool),
-      .found(next_found),
-      .index(next_index)
-  );
+  logic [        SIDES-1:0] pool      [2];
+  logic                     pool_found[2];
+  logic [ SIDE_INDEX_W-1:0] pool_index[2];
+  logic                     pool_known[2];
+  logic                     pool_look [2];
+  logic [LOCAL_INSTR_W-1:0] pool_instr[2];
+  logic [      LEVEL_W-1:0] pool_level[2];
 
-  assign next_slot    = next_index[SIDE_INDEX_W-1:1];
-  assign next_side    = next_index[0];
-  assign next_known   = best_known[next_slot][next_side];
-  assign next_looked  = look_done && !idle_load && (look_slot == next_slot);
-  assign next_look    = !next_known && !next_looked;
+  assign pool[POOL_IDLE] = need;
+  assign pool[POOL_STEP] = fetch_left;
+  assign fetch_pool      = idle_load ? pool[POOL_IDLE] : pool[POOL_STEP];
 
-  assign fetch_issue  = fetch_valid && !fetch_look && (starting || (state == T_FETCH));
-  assign fetch_load   = (idle_load && (next_found || fetch_valid)) || fetch_issue;
+  // Lowest side of each pool. The tree carries the known flag, best level
+  // and instrument of each side with its index, so no select by the found
+  // index follows the search.
+  typedef struct packed {
+    logic                     known;
+    logic [LEVEL_W-1:0]       level;
+    logic [LOCAL_INSTR_W-1:0] instr;
+  } fetch_leaf_t;
+
+  fetch_leaf_t leaf[SIDES];
+
+  for (genvar i = 0; i < SIDES; i++) begin : g_leaf
+    assign leaf[i] = '{
+            known: best_known[i/2][i%2],
+            level: best[i/2][i%2].level,
+            instr: slot_local[i/2]
+        };
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_pool
+    logic                           node_valid  [2*SIDES];
+    logic        [SIDE_INDEX_W-1:0] node_index  [2*SIDES];
+    fetch_leaf_t                    node_leaf   [2*SIDES];
+    logic        [SLOT_INDEX_W-1:0] slot;
+    logic                           side;
+    logic                           looked_here;
+
+    for (genvar i = 0; i < SIDES; i++) begin : g_leaves
+      assign node_valid[SIDES+i] = pool[p][i];
+      assign node_index[SIDES+i] = SIDE_INDEX_W'(i);
+      assign node_leaf[SIDES+i]  = leaf[i];
+    end
+
+    for (genvar n = 1; n < SIDES; n++) begin : g_nodes
+      assign node_valid[n] = node_valid[2*n] || node_valid[2*n+1];
+      assign node_index[n] = node_valid[2*n] ? node_index[2*n] : node_index[2*n+1];
+      assign node_leaf[n]  = node_valid[2*n] ? node_leaf[2*n] : node_leaf[2*n+1];
+    end
+
+    assign node_valid[0] = 1'b0;
+    assign node_index[0] = '0;
+    assign node_leaf[0]  = '0;
+
+    assign pool_found[p] = node_valid[1];
+    assign pool_index[p] = node_index[1];
+    assign slot          = pool_index[p][SIDE_INDEX_W-1:1];
+    assign side          = pool_index[p][0];
+    assign pool_known[p] = node_leaf[1].known;
+    assign looked_here   = (p == POOL_STEP) && look_done && (look_slot == slot);
+    assign pool_look[p]  = !pool_known[p] && !looked_here;
+    assign pool_instr[p] = node_leaf[1].instr;
+    assign pool_level[p] = pool_known[p] ? node_leaf[1].level : looked[side].level;
+  end
+
+  assign next_found = idle_load ? pool_found[POOL_IDLE] : pool_found[POOL_STEP];
+  assign next_index = idle_load ? pool_index[POOL_IDLE] : pool_index[POOL_STEP];
+  assign next_known = idle_load ? pool_known[POOL_IDLE] : pool_known[POOL_STEP];
+  assign next_look = idle_load ? pool_look[POOL_IDLE] : pool_look[POOL_STEP];
+  assign next_instr = idle_load ? pool_instr[POOL_IDLE] : pool_instr[POOL_STEP];
+  assign next_level = idle_load ? pool_level[POOL_IDLE] : pool_level[POOL_STEP];
+  assign next_side = next_index[0];
+
+  // Taken side out of the pool
+  assign fetch_taken = SIDES'(next_found) << next_index;
+
+  assign fetch_issue = fetch_valid && !fetch_look && (starting || (state == T_FETCH));
+  assign fetch_load = (idle_load && (next_found || fetch_valid)) || fetch_issue;
   assign look_capture = state == T_FETCH_LOOK;
 
   always_ff @(posedge clk) begin
@@ -153,7 +219,7 @@ module hsm_implied_tops
     end else if (fetch_load) begin
       fetch_valid <= next_found;
       fetch_look  <= next_found && next_look;
-      fetch_left  <= fetch_pool;
+      fetch_left  <= fetch_pool & ~fetch_taken;
     end else if (look_capture) begin
       fetch_look <= 1'b0;
     end
@@ -161,7 +227,7 @@ module hsm_implied_tops
 
   always_ff @(posedge clk) begin
     if (fetch_load && next_found) begin
-      fetch_index <= next_index;
+      fetch_slot  <= next_index[SIDE_INDEX_W-1:1];
       fetch_known <= next_known;
     end
   end
@@ -173,9 +239,9 @@ module hsm_implied_tops
       fetch_side  <= 1'b0;
       fetch_level <= '0;
     end else if (fetch_load && next_found) begin
-      fetch_instr <= slot_local[next_slot];
+      fetch_instr <= next_instr;
       fetch_side  <= next_side;
-      fetch_level <= next_known ? best[next_slot][next_side].level : looked[next_side].level;
+      fetch_level <= next_level;
     end else if (look_capture) begin
       fetch_level <= fetch_side ? book_best_sell.level : book_best_buy.level;
     end
@@ -185,7 +251,7 @@ module hsm_implied_tops
     if (look_capture) begin
       looked[0] <= book_best_buy;
       looked[1] <= book_best_sell;
-      look_slot <= fetch_index[SIDE_INDEX_W-1:1];
+      look_slot <= fetch_slot;
     end
   end
 
@@ -198,7 +264,10 @@ module hsm_implied_tops
   end
 
   assign issue_value        = looked[fetch_side];
-  assign fetch_update       = fetch_issue && !fetch_known;
+  // The idle load sets fetch_look when the best of the first fetch is
+  // unknown, so a fetch issued in the start cycle never writes a best. The
+  // write is decoded without tops_start to keep that input off the bus.
+  assign fetch_update       = fetch_valid && !fetch_look && !fetch_known && (state == T_FETCH);
   assign fetch_update_instr = fetch_instr;
   assign fetch_update_side  = fetch_side;
   assign fetch_update_value = issue_value;
@@ -215,15 +284,17 @@ module hsm_implied_tops
   logic [       SLOTS-1:0] rank_hot    [SLOTS];
   logic [       SLOTS-1:0] marked_rank;
   logic [       SLOTS-1:0] remaining;
-  logic [       SLOTS-1:0] head_hot;
+  logic [       SLOTS-1:0] pick_hot;
   logic [       SLOTS-1:0] pick_pool;
   logic                    pick_found;
   logic [SLOT_INDEX_W-1:0] pick_rank;
-  logic [       SLOTS-1:0] pick_hit;
   logic [SLOT_INDEX_W-1:0] pick_slot;
+  logic [       SLOTS-1:0] rank_pool   [    2];
+  logic                    rank_found  [    2];
+  logic [SLOT_INDEX_W-1:0] rank_index  [    2];
+  logic [SLOT_INDEX_W-1:0] rank_slot   [    2];
   logic                    pick_load;
   logic                    head_valid;
-  logic [SLOT_INDEX_W-1:0] head_rank;
   logic [SLOT_INDEX_W-1:0] head_slot;
   logic                    piping;
   logic                    advance;
@@ -231,7 +302,6 @@ module hsm_implied_tops
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_rank
     assign rank_hot[s] = slot_used[s] ? (SLOTS'(1) << rank[s]) : '0;
-    assign pick_hit[s] = slot_used[s] && (rank[s] == pick_rank);
   end
 
   always_comb begin
@@ -243,29 +313,44 @@ module hsm_implied_tops
     end
   end
 
-  assign head_hot  = SLOTS'(head_valid) << head_rank;
-  assign pick_pool = idle_load ? marked_rank : (remaining & ~head_hot);
+  // Idle and step picks are formed side by side, as the fetches are
+  assign rank_pool[POOL_IDLE] = marked_rank;
+  assign rank_pool[POOL_STEP] = remaining;
 
-  hsm_lane_find #(
-      .WIDTH  (SLOTS),
-      .HIGHEST(1'b0)
-  ) u_pick_find (
-      .bits (pick_pool),
-      .found(pick_found),
-      .index(pick_rank)
-  );
+  for (genvar p = 0; p < 2; p++) begin : g_pick
+    logic [SLOTS-1:0] hit;
 
-  // Every used slot has a rank of its own, so the found flag is not needed
-  /* verilator lint_off PINCONNECTEMPTY */
-  hsm_lane_find #(
-      .WIDTH  (SLOTS),
-      .HIGHEST(1'b0)
-  ) u_slot_find (
-      .bits (pick_hit),
-      .found(),
-      .index(pick_slot)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+    hsm_lane_find #(
+        .WIDTH  (SLOTS),
+        .HIGHEST(1'b0)
+    ) u_pick_find (
+        .bits (rank_pool[p]),
+        .found(rank_found[p]),
+        .index(rank_index[p])
+    );
+
+    for (genvar s = 0; s < SLOTS; s++) begin : g_hit
+      assign hit[s] = slot_used[s] && (rank[s] == rank_index[p]);
+    end
+
+    // Every used slot has a rank of its own, so the found flag is not needed
+    /* verilator lint_off PINCONNECTEMPTY */
+    hsm_lane_find #(
+        .WIDTH  (SLOTS),
+        .HIGHEST(1'b0)
+    ) u_slot_find (
+        .bits (hit),
+        .found(),
+        .index(rank_slot[p])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  assign pick_pool  = idle_load ? rank_pool[POOL_IDLE] : rank_pool[POOL_STEP];
+  assign pick_found = idle_load ? rank_found[POOL_IDLE] : rank_found[POOL_STEP];
+  assign pick_rank  = idle_load ? rank_index[POOL_IDLE] : rank_index[POOL_STEP];
+  assign pick_slot  = idle_load ? rank_slot[POOL_IDLE] : rank_slot[POOL_STEP];
+  assign pick_hot   = SLOTS'(pick_found) << pick_rank;
 
   assign piping    = (state == T_PICK) || (starting && !fetch_valid);
   assign advance   = piping && head_valid && queue_room;
@@ -276,14 +361,13 @@ module hsm_implied_tops
       remaining  <= '0;
       head_valid <= 1'b0;
     end else if (pick_load) begin
-      remaining  <= pick_pool;
+      remaining  <= pick_pool & ~pick_hot;
       head_valid <= pick_found;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pick_load && pick_found) begin
-      head_rank <= pick_rank;
       head_slot <= pick_slot;
     end
   end
