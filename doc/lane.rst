@@ -675,7 +675,8 @@ any other member takes the lowest free slot. A removal frees the spread's
 slot and the slot of each leg that is left in no relation. An add takes two
 cycles for each member and one for the links after the cycle of the write,
 so it is done when the next relation write comes 8 cycles later. A removal
-takes one cycle after the write. ``related`` is set for every instrument
+takes three cycles after the write, to match the links, drop them and
+move the ranks. ``related`` is set for every instrument
 that holds a slot. A slot that is taken starts closed, with its book
 unknown and its last published tops none. The following table lists the
 state of a slot.
@@ -685,11 +686,12 @@ state of a slot.
    ==================== ======================================================
    Field                Content
    ==================== ======================================================
-   Instrument           Local index, instrument number, band base, rank by
-                        instrument number among the used slots, phase
+   Instrument           Local index, instrument number, rank by instrument
+                        number among the used slots, phase
    Links                Up to two relations, each with its sources A and B
-                        (local index and slot), offset C, role, the phase of
-                        both sources, activity and mark
+                        (local index, slot, instrument number and band
+                        base), offset C, role, the phase of both sources,
+                        activity and mark
    Own book             Best price, best-level visible total and their known
                         flags, per side
    Source copies        Best price of both sides of A and B of each link
@@ -697,9 +699,10 @@ state of a slot.
    Last published top   Exists, level and quantity, per side
    ==================== ======================================================
 
-Each slot holds its own copy of the best prices of its sources, so a
-candidate is formed from the flops of its slot and no 64-way select lies in
-the candidate path. The sources follow the order of the fill events. The
+Each slot holds its own copy of the best prices, instrument numbers and
+bases of its sources, so a candidate is formed from the flops of its slot
+and the sweep candidate is one select of those flops. For an instrument
+without a slot the candidate sources read zero. The sources follow the order of the fill events. The
 following table gives them with the implied level of a side, where A is
 taken on the side of the target.
 
@@ -845,23 +848,16 @@ Checker
 Flops
 -----
 
-The unit holds 28,103 flops at 64 slots and 64 instruments, counted after
-elaboration. The following table gives the groups.
-
-.. table:: Flops of hsm_implied
-
-   ========================================= ==========
-   Group                                     Flops
-   ========================================= ==========
-   Links (sources, offsets, phases, marks)   5,952
-   Last published tops                       5,248
-   Source copies of the best prices          4,608
-   Best-level totals                         4,096
-   Instrument, band base, rank, phase        3,712
-   Own best prices and known flags           1,408
-   Candidates                                1,280
-   Top queue, pipeline and control           1,799
-   ========================================= ==========
+Synthesized alone at full size (256 lane instruments, 64 slots) with
+``syn/hsm_unit.sdc``, the unit has 262,090 cells and 37,561 flops. Most of
+the flops hold per-slot copies (source best prices, instrument numbers and
+bases of every link, best-level totals and last published tops), which
+keep 64-way selects out of the candidate and tops paths. The architecture
+plan estimated about 9,300 flops for the totals and last published tops
+alone, which are 9,344 here. The worst path before repair misses the clock
+by 219 ps (a candidate adder) and the layout estimate by 70 ps, on the
+path from ``cand_instr`` and ``cand_side`` to ``cand_source``, which runs
+from port to port within the unit budget (``dv/known_issues.txt``).
 
 Tests
 -----
