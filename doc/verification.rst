@@ -447,10 +447,12 @@ this tree.
                                    ``make test-long``, s5 on four lanes
    =============================== ============================================ ========
 
-The two missed figures are listed in ``dv/known_issues.txt``. The five
-long runs gave 4,938 to 6,248 implied fills a seed, each equal to the
-model's, and took 380 to 1,930 s each. Running all five at once on the
-8-core machine ran out of memory, so they were run two or three at a time.
+The two missed figures are listed in ``dv/known_issues.txt``. On this tree
+``make test-long JOBS=3`` ran the five long runs in 402 to 552 s each, and
+all passed. They gave 4,938 to 6,248 implied fills a seed, each equal to
+the model's, among 27,747 to 31,602 fills and about 14,500 phase updates.
+Running all five at once on the 8-core machine beside other simulations
+ran out of memory, so they are run three at a time.
 
 Session protection and counters
 -------------------------------
