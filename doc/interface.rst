@@ -922,7 +922,7 @@ counters of a lane that the build does not have read as 0.
    Lane
    0x00   ADDS          Adds acknowledged
    0x08   CANCELS       Orders cancelled, for any reason
-   0x10   FILLS         Fills, uncross fills included
+   0x10   FILLS         Fills, uncross fills included, an implied fill once
    0x18   UNCROSSES     Uncrosses run, zero-volume ones included
    0x20   RESTING       Orders resting now
    0x28   FREE_SLOTS    ``LANE_SLOTS`` less RESTING

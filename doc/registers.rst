@@ -257,7 +257,8 @@ the lane.
    LATE           Sequencer ``late`` with ``late_port`` equal to the port
    ADDS           Lane event EVT_ACK taken by the merger
    CANCELS        Lane event EVT_CANCELLED taken by the merger
-   FILLS          Lane event EVT_FILL taken by the merger
+   FILLS          Lane event EVT_FILL, or EVT_IMPLIED with ``aggressor`` set,
+                  taken by the merger
    UNCROSSES      Lane event EVT_AUCTION taken by the merger
    RESTING        Order store occupancy, registered
    FREE_SLOTS     ``LANE_SLOTS`` less the registered occupancy

@@ -491,7 +491,8 @@ every output must match the model.
 
 The tests read the specification as follows where it leaves a choice.
 CNT_FILLS and the lane FILLS count one per fill (one trade update), not per
-report. A KILL_SESSION kill waits for room when its port queue is full, so
+report, and one per implied fill, which gives three trade updates. The
+counter test configures no spread, so it does not check the implied case. A KILL_SESSION kill waits for room when its port queue is full, so
 a second write in that time completes with PSLVERR. After a reset the
 killed flag set by a KILL_SESSION kill can be read through SESS_FLAGS
 before any table write. An ACTIVITY enable may be set again while the
