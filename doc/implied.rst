@@ -240,9 +240,9 @@ published implied price may cross the real opposite best meanwhile.
 ----------------
 
 An implied fill gives three execution reports and three trade updates,
-all flagged implied, and a level update for each source level. The reports
-come in the order aggressor, first source, second source. The following
-table gives the outputs of one implied fill in order within each channel.
+all flagged implied. The reports come in the order aggressor, first
+source, second source. The following table gives the outputs of one
+implied fill in order within each channel.
 
 .. table:: Outputs of one implied fill
 
@@ -261,13 +261,24 @@ table gives the outputs of one implied fill in order within each channel.
                             report, the fill quantity, side of the aggressor
                             for the aggressor's instrument and the side
                             opposite the source order for a source instrument
-   Level, each source       Level update of the source level with its visible
-                            total after the fill (0 when emptied), first
-                            source first
    ======================== ================================================
 
+A source level gets its level update as a real level does, once the
+sweep is done with it. A fill or cancel that empties a source level is
+followed at once by the level update of that level, with a visible total
+of 0, first source first when both empty. A source level that still holds
+orders gets its level update, with its visible total at that point, when
+the implied run that changed it ends. A run ends before the sweep goes on
+to a real level and when the sweep stops, ahead of the events of the
+order's remainder. The updates at the end of a run
+come in ascending instrument number of the relation's spread, and first
+source before second source within a relation. The level updates of one
+level therefore follow its last fill or cancel of the run, and a source
+level changed by several fills of a run gets one level update.
+
 A source order cancelled by self-trade prevention gives its cancel report
-and then a level update of its level.
+at the point where the sweep meets it, and its level gets its update by
+the same rule.
 
 5.2 Implied tops
 ----------------
