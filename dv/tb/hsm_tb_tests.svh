@@ -587,7 +587,10 @@ class hsm_tb_tests;
       env.sys.tod_offset = start_tod - ((env.sys.cycle + 1) * 5) / 3;
       env.reset_engine();
       env.configure();
-      traffic.restart(now_ns() + 300, seed, seed ^ (run + 11));
+
+      // Fixed start, because the time read after configuration depends on
+      // the phase of the 5/3 ns tick at which the run began
+      traffic.restart(start_tod + 6000, seed, seed ^ (run + 11));
       traffic.gap_max_ns = 10;
       for (int i = 0; i < 40; i++) begin
         int port = i % 6;

@@ -68,6 +68,14 @@ class hsm_tb_tests_auction extends hsm_tb_tests;
     return count;
   endfunction
 
+  // Uncrosses with volume in the stimulus's own shadow book
+  function int shadow_auction_count();
+    int count = 0;
+    foreach (traffic.shadow_book.updates[i])
+      if (traffic.shadow_book.updates[i].kind == MD_AUCTION && traffic.shadow_book.updates[i].quantity != 0) count++;
+    return count;
+  endfunction
+
   function void expect_uncrossed(int with_volume, int without_volume, string what);
     expect_true(auction_count(1) == with_volume && auction_count(0) == without_volume,
                 $sformatf("%s: %0d uncrosses with volume, %0d without (expected %0d, %0d)", what, auction_count(1),
@@ -507,9 +515,20 @@ class hsm_tb_tests_auction extends hsm_tb_tests;
     end
     traffic.heartbeats_all();
     wait_sent();
+
+    // A stream whose call phases drew little crossing interest runs on, up
+    // to twice its length, until the shadow book has seen the floor of
+    // uncrosses with volume. The floor below still counts the model's.
+    for (int extra = 0; extra < messages && shadow_auction_count() < messages / 400; extra += 256) begin
+      for (int i = 0; i < 256; i++) begin
+        traffic.random_message();
+        if (i % 64 == 63) traffic.heartbeats_all();
+      end
+      wait_sent();
+    end
     finish_check("auction_random");
-    $display("auction_random: %0d uncrosses, %0d with volume, %0d uncross fills, volume %0d", env.book.uncross_count,
-             auction_count(1), uncross_fills(), env.book.uncross_volume);
+    $display("auction_random: %0d messages, %0d uncrosses, %0d with volume, %0d uncross fills, volume %0d",
+             traffic.messages_sent, env.book.uncross_count, auction_count(1), uncross_fills(), env.book.uncross_volume);
     expect_true(auction_count(1) >= messages / 400, "uncrosses with volume present");
     expect_true(env.book.fill_count > messages / 50, "fills present");
   endtask

@@ -116,7 +116,11 @@ module hsm_tb_top #(
     sys.rst_n = 1'b0;
     sys.tod_offset = 64'd1_000_000_000;
     #1;
+    // Verilator draws this seed from the generator that also fills the RAM
+    // models, so a change of RAM size moves every stream there. STREAM_SEED
+    // replays a stream by the value printed below.
     seed = {$urandom, $urandom};
+    void'($value$plusargs("STREAM_SEED=%h", seed));
     void'($value$plusargs("TEST=%s", name));
     $display("test %s, lanes %0d, instruments %0d, slots %0d, stream seed %016h", name, NUM_LANES,
              LANE_INSTRUMENTS, LANE_SLOTS, seed);
