@@ -39,6 +39,7 @@ module hsm_out_merger_chk
 
   exec_report_t                   report_beat;
   md_update_t                     md_beat;
+  md_implied_t                    md_top;
   logic         [      SEQ_W-1:0] report_expected;
   logic         [      SEQ_W-1:0] md_expected;
   logic                           seen_entry;
@@ -51,6 +52,7 @@ module hsm_out_merger_chk
 
   assign report_beat = report_data;
   assign md_beat     = md_data;
+  assign md_top      = md_data;
   assign take_last   = take_second ? next_evt.last : take_evt.last;
   assign lasts_now   = (take && take_last) ? drain_select : '0;
 
@@ -192,13 +194,18 @@ module hsm_out_merger_chk
   // clock edge and asserted one cycle later, because a combinational
   // process over the queues slowed the top-level simulation by a third.
   // An implied top update has no instrument field, so the bits of its pair
-  // that lie in that field are expected there. implied is bit 252 of a
-  // report and bit 243 of an update.
+  // that lie in that field are expected there, and the whole pair is
+  // compared too. implied is bit 252 of a report and bit 243 of an update.
+  // A beat of an implied fill also carries the aggressor flag and side of
+  // its order, and its trade the side rule of the implied specification.
   typedef struct packed {
     logic [SEQ_W-1:0]   seq;
     logic [3:0]         beat_type;
     logic [INSTR_W-1:0] instrument;
     logic               implied;
+    logic               aggressor;
+    logic               side;
+    implied_pair_t      pair;
   } beat_expect_t;
 
   event_t       arrived      [NUM_SOURCES] [$];
@@ -222,6 +229,9 @@ module hsm_out_merger_chk
     beat.seq        = seq;
     beat.instrument = (evt.kind == EVT_MASS_ACK) ? '0 : evt.instrument;
     beat.implied    = evt.kind == EVT_IMPLIED;
+    beat.aggressor  = evt.aggressor;
+    beat.side       = evt.side;
+    beat.pair       = '0;
     case (evt.kind)
       EVT_ACK:         beat.beat_type = RPT_ACK;
       EVT_REJECT:      beat.beat_type = RPT_REJECT;
@@ -250,6 +260,9 @@ module hsm_out_merger_chk
     beat.seq        = seq;
     beat.implied    = evt.kind == EVT_IMPLIED;
     beat.instrument = (evt.kind == EVT_IMPLIED_TOP) ? top_view.instrument : evt.instrument;
+    beat.aggressor  = evt.aggressor;
+    beat.side       = evt.aggressor ? evt.side : !evt.side;
+    beat.pair       = top.pair;
     case (evt.kind)
       EVT_FILL:        beat.beat_type = MD_TRADE;
       EVT_IMPLIED:     beat.beat_type = MD_TRADE;
@@ -262,6 +275,9 @@ module hsm_out_merger_chk
     return beat;
   endfunction
 
+  // Sources with an event waiting, for the progress check
+  logic [NUM_SOURCES-1:0] source_loaded;
+
   always_ff @(posedge clk) begin
     logic take_checked;
     logic report_checked;
@@ -272,6 +288,9 @@ module hsm_out_merger_chk
       end
       report_expect.delete();
       md_expect.delete();
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        source_loaded[s] <= 1'b0;
+      end
       take_oldest <= 1'b1;
       report_due  <= 1'b1;
       md_due      <= 1'b1;
@@ -290,13 +309,18 @@ module hsm_out_merger_chk
            (report_beat.global_seq == report_expect[0].seq) &&
            (report_beat.rpt_type == report_expect[0].beat_type) &&
            (report_beat.instrument == report_expect[0].instrument) &&
-           (report_beat.tail.fill.implied == report_expect[0].implied));
+           (report_beat.tail.fill.implied == report_expect[0].implied) &&
+           (!report_expect[0].implied ||
+            ((report_beat.aggressor == report_expect[0].aggressor) &&
+             (report_beat.side == report_expect[0].side))));
       md_checked = !(md_valid && md_ready) ||
           ((md_expect.size() != 0) &&
            (md_beat.global_seq == md_expect[0].seq) &&
            (md_beat.md_type == md_expect[0].beat_type) &&
            (md_beat.instrument == md_expect[0].instrument) &&
-           (md_beat.implied == md_expect[0].implied));
+           (md_beat.implied == md_expect[0].implied) &&
+           (!md_expect[0].implied || (md_beat.side == md_expect[0].side)) &&
+           ((md_beat.md_type != MD_IMPLIED) || (md_top.pair == md_expect[0].pair)));
       take_oldest <= take_checked;
       report_due  <= report_checked;
       md_due      <= md_checked;
@@ -311,6 +335,7 @@ module hsm_out_merger_chk
         if (source_push[s]) begin
           arrived[s].push_back(source_in[s]);
         end
+        source_loaded[s] <= arrived[s].size() != 0;
       end
       if (take) begin
         for (int k = 0; k < report_count(take_evt); k++) begin
@@ -337,17 +362,43 @@ module hsm_out_merger_chk
     end
   end
 
+  // ==========================================================================
+  // Progress, also proved
+  // ==========================================================================
+
+  // While both ports take beats, the next event of the drained source waits
+  // at most three cycles for room in the channel queues
+  localparam logic [1:0] STALL_LIMIT = 2'd3;
+
+  logic       stalled;
+  logic [1:0] stall_run;
+
+  assign stalled = entry_valid && ((drain_select & source_loaded) != '0) && !take &&
+      report_ready && md_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !stalled) begin
+      stall_run <= '0;
+    end else if (stall_run != STALL_LIMIT) begin
+      stall_run <= stall_run + 1'b1;
+    end
+  end
+
+  a_take_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stalled && (stall_run == STALL_LIMIT)))
+  else $error("event of the drained source stalled with both ports ready");
+
   a_take_oldest :
   assert property (@(posedge clk) disable iff (!rst_n) take_oldest)
   else $error("event taken ahead of an older one of its source");
 
   a_report_due :
   assert property (@(posedge clk) disable iff (!rst_n) report_due)
-  else $error("report beat lost, repeated, out of sequence order or wrongly implied");
+  else $error("report beat lost, repeated, out of sequence order or with wrong fields");
 
   a_md_due :
   assert property (@(posedge clk) disable iff (!rst_n) md_due)
-  else $error("market-data beat lost, repeated, out of sequence order or wrongly implied");
+  else $error("market-data beat lost, repeated, out of sequence order or with wrong fields");
 
   a_known_controls :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -8,7 +8,10 @@ module hsm_out_merger_formal
     parameter int NUM_LANES        = FULL_LANES,
     parameter int EVENT_FIFO_DEPTH = 2,
     parameter int ORDER_DEPTH      = 2,
-    parameter int NUM_SOURCES      = NUM_LANES + 1
+    parameter int NUM_SOURCES      = NUM_LANES + 1,
+    parameter bit CHECK_ORDER      = 1'b1,
+    parameter bit CHECK_TYPES      = 1'b1,
+    parameter bit CHECK_PROGRESS   = 1'b1
 ) (
     input logic                                clk,
     input logic                                reset_n,
@@ -87,7 +90,10 @@ module hsm_out_merger_formal
   // The merger copies sequence numbers and instruments and never compares
   // them, so two bits of each carry marks. Bit i of an instrument marks
   // watched event i, and bit i of a sequence number marks watched entry i.
-  // Each mark is used at most once after reset.
+  // Each mark is used at most once after reset. The beat of an implied
+  // top carries bits 10:1 of its pair where other updates carry the
+  // instrument, so a top event repeats its mark in bits 2:1 of the
+  // instrument of each of its tops.
   logic [            1:0] event_marked;
   logic [            1:0] entry_marked;
   logic [NUM_SOURCES-1:0] push;
@@ -142,23 +148,53 @@ module hsm_out_merger_formal
   function automatic logic [1:0] report_beats(logic [3:0] kind);
     case (kind)
       EVT_FILL: return 2'd2;
-      EVT_ACK, EVT_REJECT, EVT_CANCELLED, EVT_REPLACED, EVT_CONTROL_ACK: return 2'd1;
+      EVT_ACK, EVT_REJECT, EVT_CANCELLED, EVT_REPLACED, EVT_CONTROL_ACK, EVT_IMPLIED: return 2'd1;
       default: return 2'd0;
     endcase
   endfunction
 
   function automatic logic md_beats(logic [3:0] kind);
-    return kind inside {EVT_FILL, EVT_LEVEL, EVT_AUCTION, EVT_PHASE, EVT_REFERENCE};
+    return kind inside {EVT_FILL, EVT_LEVEL, EVT_AUCTION, EVT_PHASE, EVT_REFERENCE, EVT_IMPLIED,
+                        EVT_IMPLIED_TOP};
+  endfunction
+
+  // Beat types by event kind
+  function automatic logic [3:0] report_kind(logic [3:0] kind);
+    case (kind)
+      EVT_ACK:         return RPT_ACK;
+      EVT_REJECT:      return RPT_REJECT;
+      EVT_FILL:        return RPT_FILL;
+      EVT_IMPLIED:     return RPT_FILL;
+      EVT_CANCELLED:   return RPT_CANCELLED;
+      EVT_REPLACED:    return RPT_REPLACED;
+      EVT_CONTROL_ACK: return RPT_CONTROL_ACK;
+      default:         return 4'd0;
+    endcase
+  endfunction
+
+  function automatic logic [3:0] md_kind(logic [3:0] kind);
+    case (kind)
+      EVT_FILL:        return MD_TRADE;
+      EVT_IMPLIED:     return MD_TRADE;
+      EVT_LEVEL:       return MD_LEVEL;
+      EVT_AUCTION:     return MD_AUCTION;
+      EVT_PHASE:       return MD_PHASE;
+      EVT_REFERENCE:   return MD_REFERENCE;
+      EVT_IMPLIED_TOP: return MD_IMPLIED;
+      default:         return 4'd0;
+    endcase
   endfunction
 
   // Output beats
-  exec_report_t report_beat;
-  md_update_t md_beat;
-  logic [1:0] report_hit;
-  logic [1:0] md_hit;
+  exec_report_t       report_beat;
+  md_update_t         md_beat;
+  md_implied_t        md_top;
+  logic         [1:0] report_hit;
+  logic         [1:0] md_hit;
 
   assign report_beat = report.tdata;
   assign md_beat     = md.tdata;
+  assign md_top      = md.tdata;
 
   for (genvar i = 0; i < 2; i++) begin : g_hits
     assign report_hit[i] = report.tvalid && report_ready && report_beat.instrument[i];
@@ -270,20 +306,35 @@ module hsm_out_merger_formal
 
   // Entries name built sources only and events have defined kinds. Each
   // mark is carried once, and a marked event is never a mass
-  // acknowledgement, whose report drops the instrument.
+  // acknowledgement, whose report drops the instrument. An implied top
+  // carries its mark in both of its tops, so that both ends of the pair
+  // are watched. For the type checks a marked event also repeats its kind
+  // in bits 5:2 of its instrument.
   always_comb begin
     if (order_valid) begin
       assume ((order_mark & entry_marked) == '0);
     end
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      event_t evt;
-      evt = source_evt[s];
+      event_t        evt;
+      implied_pair_t pair;
+      evt  = source_evt[s];
+      pair = event_implied_pair(evt);
       if (source_valid[s]) begin
-        assume (evt.kind <= EVT_REFERENCE);
+        assume (evt.kind <= EVT_IMPLIED_TOP);
         if (evt.instrument[1:0] != '0) begin
           assume (evt.kind != EVT_MASS_ACK);
           assume ((evt.instrument[1:0] & event_marked) == '0);
           assume (evt.instrument[1:0] != 2'b11);
+        end
+        if (evt.kind == EVT_IMPLIED_TOP) begin
+          assume (pair.first.instrument[2:1] == evt.instrument[1:0]);
+          assume (pair.second.instrument[2:1] == evt.instrument[1:0]);
+        end
+        if (CHECK_TYPES && (evt.instrument[1:0] != '0)) begin
+          assume (evt.instrument[5:2] == evt.kind);
+          if (evt.kind == EVT_IMPLIED_TOP) begin
+            assume (pair.first.instrument[6:3] == evt.kind);
+          end
         end
       end
       for (int t = 0; t < s; t++) begin
@@ -305,6 +356,23 @@ module hsm_out_merger_formal
   // ==========================================================================
   // Properties
   // ==========================================================================
+
+  // Cycles in a row that the next event of the drained source waits while
+  // both ports are ready
+  localparam logic [1:0] STALL_LIMIT = 2'd3;
+
+  logic       stalled;
+  logic [1:0] stall_run;
+
+  assign stalled = u_merger.entry_valid && u_merger.take_valid && !take && report_ready && md_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !stalled) begin
+      stall_run <= '0;
+    end else if (stall_run != STALL_LIMIT) begin
+      stall_run <= stall_run + 1'b1;
+    end
+  end
 
   // Sources named by the loaded entry, and those whose end mark has been
   // taken since it was loaded
@@ -336,77 +404,115 @@ module hsm_out_merger_formal
     end
   end
 
-  always_comb begin
-    if (started && rst_n) begin
-      // Drain rule: a source is read only under an entry that names it, up
-      // to its end mark, after every lower source of the entry has closed,
-      // and the entry finishes once all of them have closed
-      for (int s = 0; s < NUM_SOURCES; s++) begin
-        if (u_merger.head_pop[s]) begin
-          assert (u_merger.entry_valid && named[s] && !closed[s] && !open_lower[s]);
+  if (CHECK_ORDER) begin : g_check_order
+    always_comb begin
+      if (started && rst_n) begin
+        // Drain rule: a source is read only under an entry that names it, up
+        // to its end mark, after every lower source of the entry has closed,
+        // and the entry finishes once all of them have closed
+        for (int s = 0; s < NUM_SOURCES; s++) begin
+          if (u_merger.head_pop[s]) begin
+            assert (u_merger.entry_valid && named[s] && !closed[s] && !open_lower[s]);
+          end
         end
-      end
-      if (take_second) begin
-        assert (!take_evt.last);
-      end
-      if (u_merger.entry_load) begin
-        assert (!u_merger.entry_valid || u_merger.entry_finish);
-      end
-      if (u_merger.entry_valid) begin
-        assert (u_merger.entry_finish == ((closed | closing) == named));
-      end
+        if (take_second) begin
+          assert (!take_evt.last);
+        end
+        if (u_merger.entry_load) begin
+          assert (!u_merger.entry_valid || u_merger.entry_finish);
+        end
+        if (u_merger.entry_valid) begin
+          assert (u_merger.entry_finish == ((closed | closing) == named));
+        end
 
-      // Source order: of two events of one source, the later one waits
-      if (taken_now[1] && same_source && event_in[0] && zero_pushed_first) begin
-        assert (taken[0] || (take && take_evt.instrument[0] && take_second));
-      end
-      if (taken_now[0] && same_source && event_in[1] && !zero_pushed_first) begin
-        assert (taken[1] || (take && take_evt.instrument[1] && take_second));
-      end
-      for (int i = 0; i < 2; i++) begin
-        if (taken_now[i]) begin
-          assert (event_in[i] && !taken[i]);
+        // Source order: of two events of one source, the later one waits
+        if (taken_now[1] && same_source && event_in[0] && zero_pushed_first) begin
+          assert (taken[0] || (take && take_evt.instrument[0] && take_second));
         end
-      end
+        if (taken_now[0] && same_source && event_in[1] && !zero_pushed_first) begin
+          assert (taken[1] || (take && take_evt.instrument[1] && take_second));
+        end
+        for (int i = 0; i < 2; i++) begin
+          if (taken_now[i]) begin
+            assert (event_in[i] && !taken[i]);
+          end
+        end
 
-      // Order FIFO: entries load once, in the order they came
-      for (int i = 0; i < 2; i++) begin
-        if (loaded_now[i]) begin
-          assert (entry_in[i] && !entry_loaded[i]);
+        // Order FIFO: entries load once, in the order they came
+        for (int i = 0; i < 2; i++) begin
+          if (loaded_now[i]) begin
+            assert (entry_in[i] && !entry_loaded[i]);
+          end
         end
-      end
-      if (loaded_now[1] && zero_entry_first) begin
-        assert (entry_loaded[0] || loaded_now[0]);
-      end
-      if (loaded_now[0] && !zero_entry_first && entry_in[1]) begin
-        assert (entry_loaded[1] || loaded_now[1]);
-      end
+        if (loaded_now[1] && zero_entry_first) begin
+          assert (entry_loaded[0] || loaded_now[0]);
+        end
+        if (loaded_now[0] && !zero_entry_first && entry_in[1]) begin
+          assert (entry_loaded[1] || loaded_now[1]);
+        end
 
-      // Beats: each beat of a taken event once, with its entry's sequence
-      // number, and nothing of an event taken later before them
-      for (int i = 0; i < 2; i++) begin
-        if (report_hit[i]) begin
-          assert (taken[i]);
-          assert (report_beat.global_seq[1:0] == taken_seq[i]);
-          assert (report_seen[i] < report_due[i]);
+        // Beats: each beat of a taken event once, with its entry's sequence
+        // number, and nothing of an event taken later before them
+        for (int i = 0; i < 2; i++) begin
+          if (report_hit[i]) begin
+            assert (taken[i]);
+            assert (report_beat.global_seq[1:0] == taken_seq[i]);
+            assert (report_seen[i] < report_due[i]);
+          end
+          if (md_hit[i]) begin
+            assert (taken[i]);
+            assert (md_beat.global_seq[1:0] == taken_seq[i]);
+            assert (!md_seen[i] && md_due[i]);
+          end
         end
-        if (md_hit[i]) begin
-          assert (taken[i]);
-          assert (md_beat.global_seq[1:0] == taken_seq[i]);
-          assert (!md_seen[i] && md_due[i]);
+
+        if (report_hit[1] && zero_taken_first) begin
+          assert (report_seen[0] == report_due[0]);
+        end
+        if (report_hit[0] && !zero_taken_first && taken[1]) begin
+          assert (report_seen[1] == report_due[1]);
+        end
+        if (md_hit[1] && zero_taken_first) begin
+          assert (md_seen[0] == md_due[0]);
+        end
+        if (md_hit[0] && !zero_taken_first && taken[1]) begin
+          assert (md_seen[1] == md_due[1]);
         end
       end
-      if (report_hit[1] && zero_taken_first) begin
-        assert (report_seen[0] == report_due[0]);
+    end
+  end
+
+  if (CHECK_TYPES) begin : g_check_types
+    always_comb begin
+      if (started && rst_n) begin
+        // Beat types: every beat has the type of its event kind, a fill
+        // report or trade carries the implied flag exactly when its event is
+        // implied, and an implied top leaves with both of its tops. A marked
+        // event repeats its kind in bits 5:2 of the instrument that its
+        // beats carry.
+        for (int i = 0; i < 2; i++) begin
+          if (report_hit[i]) begin
+            assert (report_beat.rpt_type == report_kind(report_beat.instrument[5:2]));
+            assert (report_beat.tail.fill.implied == (report_beat.instrument[5:2] == EVT_IMPLIED));
+          end
+          if (md_hit[i]) begin
+            assert (md_beat.md_type == md_kind(md_beat.instrument[5:2]));
+            assert (md_beat.implied == (md_beat.instrument[5:2] == EVT_IMPLIED));
+          end
+          if (md_hit[i] && (md_beat.md_type == MD_IMPLIED)) begin
+            assert (md_top.pair.second.instrument[2:1] == md_top.pair.first.instrument[2:1]);
+          end
+        end
       end
-      if (report_hit[0] && !zero_taken_first && taken[1]) begin
-        assert (report_seen[1] == report_due[1]);
-      end
-      if (md_hit[1] && zero_taken_first) begin
-        assert (md_seen[0] == md_due[0]);
-      end
-      if (md_hit[0] && !zero_taken_first && taken[1]) begin
-        assert (md_seen[1] == md_due[1]);
+    end
+  end
+
+  if (CHECK_PROGRESS) begin : g_check_progress
+    always_comb begin
+      if (started && rst_n) begin
+        // Progress: while both ports take beats, the next event of the
+        // drained source waits at most STALL_LIMIT cycles
+        assert (!(stalled && (stall_run == STALL_LIMIT)));
       end
     end
   end

@@ -92,6 +92,9 @@ module hsm_order_store_formal
   logic               second_queued;
   logic               first_older;
   logic [        1:0] wait_run;
+  logic               free_last;
+  logic               pair_freed;
+  logic               pair_first_back;
 
   logic [ SLOT_W-1:0] alloc_slot;
   logic [  GEN_W-1:0] alloc_gen;
@@ -116,6 +119,9 @@ module hsm_order_store_formal
       second_queued   <= 1'b0;
       first_older     <= 1'b0;
       wait_run        <= '0;
+      free_last       <= 1'b0;
+      pair_freed      <= 1'b0;
+      pair_first_back <= 1'b0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         if (take && (alloc_slot == SLOT_W'(s))) begin
@@ -150,6 +156,15 @@ module hsm_order_store_formal
       end
 
       wait_run <= waiting ? wait_run + 1'b1 : '0;
+
+      // Pair freed back to back, as the two heads of an implied fill
+      if (free && (free_slot == second) && free_last && first_queued && first_older) begin
+        pair_freed <= 1'b1;
+      end
+      if (pair_freed && take && (alloc_slot == first)) begin
+        pair_first_back <= 1'b1;
+      end
+      free_last <= free;
     end
   end
 
@@ -221,6 +236,29 @@ module hsm_order_store_formal
       assert (!(waiting && (wait_run == 2'd2)));
 
       assert (occupancy == owned_count);
+
+      // A slot freed in the cycle of a take is not the one taken
+      if (take && free) begin
+        assert (alloc_slot != free_slot);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Covers, run by order_store_cover
+  // ==========================================================================
+
+  // Two frees in a row, a take beside a free, also from the queue while
+  // only the tail buffer holds entries, a free beside a spill, and a pair
+  // freed back to back that comes out again in its order
+  always_comb begin
+    if (started && rst_n) begin
+      c_free_pair : cover (free && free_last);
+      c_take_with_free : cover (take && free);
+      c_tail_take_with_free :
+      cover (take && free && !u_store.fresh && (u_store.u_free.head_count == '0));
+      c_free_pair_spill : cover (free && free_last && u_store.u_free.spill);
+      c_pair_back_in_order : cover (pair_first_back && take && (alloc_slot == second));
     end
   end
 
