@@ -172,4 +172,24 @@ module hsm_order_store_chk
   assert property (@(posedge clk) disable iff (!rst_n) occupancy == owned_count)
   else $error("occupancy differs from the slots held");
 
+  // ==========================================================================
+  // Frees of an implied fill, also proved
+  // ==========================================================================
+
+  // An implied fill frees its two source slots in consecutive cycles, and
+  // the next add can take a slot beside either free
+  a_take_not_freed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_take && free_push |-> alloc_slot != free_slot)
+  else $error("slot taken in the cycle it is freed");
+
+  c_free_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) free_push ##1 free_push);
+
+  c_take_with_free :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_take && free_push);
+
+  c_reuse_with_free :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_take && alloc_used && free_push);
+
 endmodule
