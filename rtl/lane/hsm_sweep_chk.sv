@@ -5,29 +5,33 @@
 module hsm_sweep_chk
   import hsm_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             go,
-    input logic             owned,
-    input logic             requests,
-    input logic             emit,
-    input logic             latch,
-    input logic             trusted,
-    input logic             cand_valid,
-    input logic             cand_reach,
-    input logic             cand_ahead,
-    input logic             fill,
-    input logic [QTY_W-1:0] qty,
-    input logic [QTY_W-1:0] remaining,
-    input logic [QTY_W-1:0] shown_a,
-    input logic [QTY_W-1:0] shown_b,
-    input logic [      1:0] head_reads,
-    input logic [      1:0] links_pending,
-    input logic             done,
-    input logic             jobs_idle,
-    input logic             free_push,
-    input logic             free_second,
-    input logic             free_first_pending
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     go,
+    input logic                     start,
+    input logic                     owned,
+    input logic [LOCAL_INSTR_W-1:0] cand_instr,
+    input logic [LOCAL_INSTR_W-1:0] aggressor_instr,
+    input logic                     requests,
+    input logic                     emit,
+    input logic                     latch,
+    input logic                     trusted,
+    input logic                     cand_valid,
+    input logic                     cand_reach,
+    input logic                     cand_ahead,
+    input logic                     fill,
+    input logic [        QTY_W-1:0] qty,
+    input logic [        QTY_W-1:0] remaining,
+    input logic [        QTY_W-1:0] shown_a,
+    input logic [        QTY_W-1:0] shown_b,
+    input logic [              1:0] head_reads,
+    input logic [              1:0] links_pending,
+    input logic                     done,
+    input logic                     jobs_idle,
+    input logic [              3:0] pending,
+    input logic                     free_push,
+    input logic                     free_second,
+    input logic                     free_first_pending
 );
 
   // ==========================================================================
@@ -46,9 +50,20 @@ module hsm_sweep_chk
   assert property (@(posedge clk) disable iff (!rst_n) done |-> jobs_idle)
   else $error("implied run ended with book writes left over");
 
+  a_done_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> pending == '0)
+  else $error("implied run ended with source level events held back");
+
   // ==========================================================================
   // Candidate and fill
   // ==========================================================================
+
+  // The candidate is asked for by the command's lookup instrument, which
+  // must be the aggressor's for the whole run
+  a_cand_instr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start || owned |-> cand_instr == aggressor_instr)
+  else $error("implied candidate asked for another instrument than the aggressor's");
 
   a_trusted :
   assert property (@(posedge clk) disable iff (!rst_n) latch |-> trusted)
@@ -76,7 +91,7 @@ module hsm_sweep_chk
 
   a_head_after_links :
   assert property (@(posedge clk) disable iff (!rst_n) (head_reads & links_pending) == '0)
-  else $error("source head read before the links that change it are written");
+  else $error("source head read before the writes that change it are posted");
 
   a_free_order :
   assert property (@(posedge clk) disable iff (!rst_n)

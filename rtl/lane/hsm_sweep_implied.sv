@@ -43,8 +43,8 @@ module hsm_sweep_implied
     S_SOURCE_B,
     S_CANCEL_A,
     S_CANCEL_B,
-    S_LEVEL_A,
-    S_LEVEL_B,
+    S_EMPTY_A,
+    S_EMPTY_B,
     S_FINISH,
     S_DONE
   } state_e;
@@ -90,6 +90,8 @@ module hsm_sweep_implied
   logic [1:0] emptied, emptied_n;
 
   // Book updates left over from a fill or cancel
+  logic [1:0] job_level_set;
+  logic [1:0] job_clear_set;
   logic [1:0] job_tail_set;
   logic [1:0] job_head_set;
   logic [1:0] job_link_set;
@@ -122,6 +124,7 @@ module hsm_sweep_implied
   logic capture_level[2];
   logic capture_record[2];
   logic jobs_idle;
+  logic records_idle;
   logic fetching;
   logic ready;
   logic stp_hit;
@@ -131,10 +134,25 @@ module hsm_sweep_implied
   logic [1:0] level_issue;
   logic [1:0] record_issue;
   logic [1:0] best_issue;
-  logic level_write;
+  logic [1:0] level_hold;
+  logic [1:0] level_change;
+  logic [1:0] next_head;
+  logic early_read;
+  logic early_source;
+  logic [1:0] emptying;
+  logic early_clear;
+  logic early_clear_source;
   logic trusted;
   logic cand_ok;
   logic current;
+  logic [INSTR_W-1:0] cand_spread;
+  logic held;
+  event_t held_event;
+  logic flush;
+  logic run_end;
+  logic [TOTAL_W-1:0] level_visible[2];
+  state_e after_fill;
+  state_e after_cancel;
   record_t rd;
   level_t lv;
 
@@ -150,8 +168,26 @@ module hsm_sweep_implied
     return '{transient: 1'b0, lane: LANE_ID, slot: slot, gen: gen};
   endfunction
 
+  // Fill report of one source head, from what the fill step kept of it
+  function automatic event_t source_fill(logic s);
+    event_t e;
+    e            = '0;
+    e.kind       = EVT_IMPLIED;
+    e.side       = source[s].side;
+    e.instrument = source[s].instrument;
+    e.session    = fill_session[s];
+    e.order_id   = resting_id(old_slot[s], old_gen[s]);
+    e.quantity   = TOTAL_W'(fill_qty);
+    e.leaves     = fill_leaves[s];
+    e.price      = source_price[s];
+    return e;
+  endfunction
+
   assign trusted = cand_wait == '0;
-  assign implied.cand_instr = sweep.instr;
+  // The candidate follows its instrument a cycle late, so the instrument is
+  // taken from the command's own lookup, which holds it from the cycle the
+  // command is taken. The aggressor register follows only a cycle later.
+  assign implied.cand_instr = implied.look_instr;
   assign implied.cand_side = sweep.side;
 
   assign ahead = !sweep.fok && trusted && implied.cand_valid && reaches(
@@ -165,8 +201,8 @@ module hsm_sweep_implied
   assign done = state == S_DONE;
 
   assign fetching = state inside {S_CHECK, S_FILL, S_SOURCE_A, S_SOURCE_B, S_CANCEL_A,
-                                  S_CANCEL_B, S_LEVEL_A, S_LEVEL_B};
-  assign ready = (record_ok == 2'b11) && !price_due && jobs_idle;
+                                  S_CANCEL_B, S_EMPTY_A, S_EMPTY_B};
+  assign ready = (record_ok == 2'b11) && !price_due && records_idle;
   assign stp_hit = (sweep.stp != STP_NONE) && (same_firm[A] || same_firm[B]);
 
   // The smallest of the two shown parts and the remaining quantity, from
@@ -179,8 +215,63 @@ module hsm_sweep_implied
     assign refresh[s] = min_qty(rec[s].display, hidden[s]);
   end
 
-  // Source of the cancel or level step
-  assign current = state inside {S_CANCEL_B, S_LEVEL_B};
+  // A head used up whole with others behind it hands over to the next
+  // order, whose record no write of this fill changes but its prev link.
+  // It is read in the fill cycle itself, source A first.
+  for (genvar s = 0; s < 2; s++) begin : g_next_head
+    assign next_head[s] = used[s] && whole[s] && !tail[s];
+  end
+
+  assign early_read   = fill_step && (next_head != '0);
+  assign early_source = !next_head[A];
+
+  // An emptied level clears its bit and searches its row in the fill cycle,
+  // so its new best reaches the candidate a cycle sooner. A second emptied
+  // level follows as a left-over job.
+  for (genvar s = 0; s < 2; s++) begin : g_emptying
+    assign emptying[s] = used[s] && whole[s] && tail[s];
+  end
+
+  assign early_clear = fill_step && (emptying != '0);
+  assign early_clear_source = !emptying[A];
+
+  // Source of the fill report, cancel or emptied level of this step
+  assign current = state inside {S_SOURCE_B, S_CANCEL_B, S_EMPTY_B};
+
+  // The spread of a relation is source A when the aggressor is a front leg,
+  // where both sources lie on one side, and source B otherwise. A spread
+  // aggressor has one relation, so the pick does not matter there.
+  assign cand_spread = (implied.cand_source[A].side == implied.cand_source[B].side) ?
+      implied.cand_source[A].instrument : implied.cand_source[B].instrument;
+
+  // An iceberg's new shown part reaches its level a cycle after the fill,
+  // and the level is written only after that
+  assign level_hold = refresh_due;
+
+  // ==========================================================================
+  // Level events at the end of a run
+  // ==========================================================================
+
+  for (genvar s = 0; s < 2; s++) begin : g_visible
+    assign level_visible[s] = level_n[s].visible;
+  end
+
+  hsm_sweep_implied_held u_held (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .latch       (latch),
+      .cand_spread (cand_spread),
+      .level_change(level_change),
+      .refresh_due (refresh_due),
+      .emptied     (emptied_n),
+      .source      (source),
+      .source_price(source_price),
+      .visible     (level_visible),
+      .flush       (flush),
+      .run_end     (run_end),
+      .held        (held),
+      .held_event  (held_event)
+  );
 
   // The level data of a fetched source steers the head read in the book mux
   assign head_read = fetching && (level_due != '0);
@@ -189,45 +280,70 @@ module hsm_sweep_implied
   // Book requests
   // ==========================================================================
 
-  assign level_write = go && (state inside {S_LEVEL_A, S_LEVEL_B});
-
   hsm_sweep_implied_port u_port (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .go          (go),
-      .fetching    (fetching),
-      .level_fetch (level_fetch),
-      .level_due   (level_due),
-      .level_ok    (level_ok),
-      .record_due  (record_due),
-      .record_ok   (record_ok),
-      .source      (source),
-      .level       (level),
-      .head        (head),
-      .old_slot    (old_slot),
-      .old_gen     (old_gen),
-      .old_tail    (old_tail),
-      .new_open    (new_open),
-      .new_visible (new_visible),
-      .job_tail_set(job_tail_set),
-      .job_head_set(job_head_set),
-      .job_link_set(job_link_set),
-      .job_qty_set (job_qty_set),
-      .job_free_set(job_free_set),
-      .level_write (level_write),
-      .current     (current),
-      .emptied     (emptied),
-      .level_issue (level_issue),
-      .record_issue(record_issue),
-      .best_issue  (best_issue),
-      .jobs_idle   (jobs_idle),
-      .store       (store),
-      .ladder      (ladder)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .go                (go),
+      .fetching          (fetching),
+      .level_fetch       (level_fetch),
+      .level_due         (level_due),
+      .level_ok          (level_ok),
+      .record_due        (record_due),
+      .record_ok         (record_ok),
+      .source            (source),
+      .level             (level),
+      .head              (head),
+      .old_slot          (old_slot),
+      .old_gen           (old_gen),
+      .old_tail          (old_tail),
+      .new_open          (new_open),
+      .new_visible       (new_visible),
+      .job_tail_set      (job_tail_set),
+      .job_head_set      (job_head_set),
+      .job_link_set      (job_link_set),
+      .job_qty_set       (job_qty_set),
+      .job_free_set      (job_free_set),
+      .job_level_set     (job_level_set),
+      .job_clear_set     (job_clear_set),
+      .level_hold        (level_hold),
+      .early_read        (early_read),
+      .early_source      (early_source),
+      .early_slot        (rec[early_source].next),
+      .early_clear       (early_clear),
+      .early_clear_source(early_clear_source),
+      .level_issue       (level_issue),
+      .record_issue      (record_issue),
+      .best_issue        (best_issue),
+      .jobs_idle         (jobs_idle),
+      .records_idle      (records_idle),
+      .store             (store),
+      .ladder            (ladder)
   );
 
   // ==========================================================================
   // Engine
   // ==========================================================================
+
+  // Where a fill goes on once its reports and emptied levels are out
+  always_comb begin
+    if (remaining == '0) begin
+      after_fill = S_FINISH;
+    end else if (emptied != '0) begin
+      after_fill = S_CHECK;
+    end else begin
+      after_fill = S_FILL;
+    end
+  end
+
+  always_comb begin
+    if (sweep.stp == STP_BOTH) begin
+      after_cancel = S_FINISH;
+    end else if (emptied != '0) begin
+      after_cancel = S_CHECK;
+    end else begin
+      after_cancel = S_FILL;
+    end
+  end
 
   always_comb begin
     state_n        = state;
@@ -254,14 +370,19 @@ module hsm_sweep_implied
     keep           = '{default: 1'b0};
     fill_step      = 1'b0;
     cancel_step    = '{default: 1'b0};
+    level_change   = '0;
     prep           = 1'b0;
     capture_level  = '{default: 1'b0};
     capture_record = '{default: 1'b0};
     remaining_load = 1'b0;
     remaining_next = remaining - qty;
     stop_set       = 1'b0;
+    flush          = 1'b0;
+    run_end        = 1'b0;
     emit           = 1'b0;
     evt            = '0;
+    job_level_set  = '0;
+    job_clear_set  = '0;
     job_tail_set   = '0;
     job_head_set   = '0;
     job_link_set   = '0;
@@ -348,40 +469,6 @@ module hsm_sweep_implied
       end
 
       // ----------------------------------------------------------------------
-      // Candidate
-      // ----------------------------------------------------------------------
-
-      // A source that stays at the same level keeps its level and head, and
-      // a read under way for it goes on
-      S_CHECK: begin
-        if (trusted && jobs_idle) begin
-          if (cand_ok) begin
-            latch        = 1'b1;
-            price_due_n  = 1'b1;
-            cancelling_n = 1'b0;
-            emptied_n    = '0;
-            source_n     = implied.cand_source;
-            for (int s = 0; s < 2; s++) begin
-              keep[s] = (level_ok[s] || level_fetch[s] || level_due[s]) &&
-                  (source[s].instr == implied.cand_source[s].instr) &&
-                  (source[s].side == implied.cand_source[s].side) &&
-                  (source[s].level == implied.cand_source[s].level);
-              if (!keep[s]) begin
-                level_ok_n[s]    = 1'b0;
-                record_ok_n[s]   = 1'b0;
-                level_due_n[s]   = 1'b0;
-                record_due_n[s]  = 1'b0;
-                level_fetch_n[s] = 1'b1;
-              end
-            end
-            state_n = S_FILL;
-          end else begin
-            state_n = S_FINISH;
-          end
-        end
-      end
-
-      // ----------------------------------------------------------------------
       // Fill or self-trade decision on both heads
       // ----------------------------------------------------------------------
 
@@ -405,6 +492,7 @@ module hsm_sweep_implied
           end
         end else if (ready && go) begin
           fill_step      = 1'b1;
+          level_change   = 2'b11;
           cancelling_n   = 1'b0;
           remaining_load = 1'b1;
           emit           = 1'b1;
@@ -420,15 +508,18 @@ module hsm_sweep_implied
           evt.client_id  = sweep.client_id;
           for (int s = 0; s < 2; s++) begin
             level_n[s].visible = total_minus(level[s].visible, qty);
+            job_level_set[s]   = 1'b1;
             if (!used[s]) begin
               rec_n[s].open    = rec[s].open - qty;
               rec_n[s].visible = rec[s].visible - qty;
               job_qty_set[s]   = 1'b1;
             end else if (whole[s] && tail[s]) begin
-              job_free_set[s] = 1'b1;
-              emptied_n[s] = 1'b1;
-              level_ok_n[s] = 1'b0;
-              record_ok_n[s] = 1'b0;
+              job_free_set[s]  = 1'b1;
+              job_level_set[s] = 1'b0;
+              job_clear_set[s] = 1'b1;
+              emptied_n[s]     = 1'b1;
+              level_ok_n[s]    = 1'b0;
+              record_ok_n[s]   = 1'b0;
             end else if (whole[s]) begin
               job_free_set[s] = 1'b1;
               job_link_set[s] = 1'b1;
@@ -456,33 +547,19 @@ module hsm_sweep_implied
         end
       end
 
-      S_SOURCE_A: begin
+      S_SOURCE_A, S_SOURCE_B: begin
         if (go) begin
-          emit           = 1'b1;
-          evt.kind       = EVT_IMPLIED;
-          evt.side       = source[A].side;
-          evt.instrument = source[A].instrument;
-          evt.session    = fill_session[A];
-          evt.order_id   = resting_id(old_slot[A], old_gen[A]);
-          evt.quantity   = TOTAL_W'(fill_qty);
-          evt.leaves     = fill_leaves[A];
-          evt.price      = source_price[A];
-          state_n        = S_SOURCE_B;
-        end
-      end
-
-      S_SOURCE_B: begin
-        if (go) begin
-          emit           = 1'b1;
-          evt.kind       = EVT_IMPLIED;
-          evt.side       = source[B].side;
-          evt.instrument = source[B].instrument;
-          evt.session    = fill_session[B];
-          evt.order_id   = resting_id(old_slot[B], old_gen[B]);
-          evt.quantity   = TOTAL_W'(fill_qty);
-          evt.leaves     = fill_leaves[B];
-          evt.price      = source_price[B];
-          state_n        = S_LEVEL_A;
+          emit = 1'b1;
+          evt  = source_fill(current);
+          if (state == S_SOURCE_A) begin
+            state_n = S_SOURCE_B;
+          end else if (emptied[A]) begin
+            state_n = S_EMPTY_A;
+          end else if (emptied[B]) begin
+            state_n = S_EMPTY_B;
+          end else begin
+            state_n = after_fill;
+          end
         end
       end
 
@@ -493,6 +570,7 @@ module hsm_sweep_implied
       S_CANCEL_A, S_CANCEL_B: begin
         if (go) begin
           cancel_step[current] = 1'b1;
+          level_change[current] = 1'b1;
           emit = 1'b1;
           evt = order_event(
             EVT_CANCELLED,
@@ -511,50 +589,56 @@ module hsm_sweep_implied
           job_free_set[current] = 1'b1;
           record_ok_n[current] = 1'b0;
           if (tail[current]) begin
-            emptied_n[current]  = 1'b1;
-            level_ok_n[current] = 1'b0;
+            job_clear_set[current] = 1'b1;
+            emptied_n[current]     = 1'b1;
+            level_ok_n[current]    = 1'b0;
+            state_n                = current ? S_EMPTY_B : S_EMPTY_A;
           end else begin
-            job_link_set[current] = 1'b1;
-            head_n[current]       = rec[current].next;
-            level_n[current].head = rec[current].next;
+            job_level_set[current] = 1'b1;
+            job_link_set[current]  = 1'b1;
+            head_n[current]        = rec[current].next;
+            level_n[current].head  = rec[current].next;
+            if (!current && same_firm[B]) begin
+              state_n = S_CANCEL_B;
+            end else begin
+              state_n = after_cancel;
+            end
           end
-          state_n = (state == S_CANCEL_A) ? S_LEVEL_A : S_LEVEL_B;
         end
       end
 
       // ----------------------------------------------------------------------
-      // Level events and level writes
+      // Emptied source levels, reported at once
       // ----------------------------------------------------------------------
 
-      S_LEVEL_A, S_LEVEL_B: begin
+      S_EMPTY_A, S_EMPTY_B: begin
         if (go) begin
           emit = 1'b1;
-          evt = level_event(
-            source[current].side,
-            source[current].instrument,
-            source_price[current],
-            emptied[current] ? '0 : level[current].visible
-          );
-          if ((state == S_LEVEL_A) && !cancelling) begin
-            state_n = S_LEVEL_B;
-          end else if ((state == S_LEVEL_A) && same_firm[B]) begin
-            state_n = S_CANCEL_B;
-          end else if (cancelling && (sweep.stp == STP_BOTH)) begin
-            stop_set = 1'b1;
-            state_n  = S_FINISH;
-          end else if (remaining == '0) begin
-            state_n = S_FINISH;
-          end else if (emptied != '0) begin
-            state_n = S_CHECK;
+          evt = level_event(source[current].side, source[current].instrument, source_price[current],
+                            '0);
+          if (cancelling) begin
+            state_n = (!current && same_firm[B]) ? S_CANCEL_B : after_cancel;
           end else begin
-            state_n = S_FILL;
+            state_n = (!current && emptied[B]) ? S_EMPTY_B : after_fill;
           end
         end
       end
 
-      // Every left-over write goes out before the real sweep takes the ports
+      // ----------------------------------------------------------------------
+      // End of the run
+      // ----------------------------------------------------------------------
+
+      // Source levels still holding orders report their totals here, and
+      // every left-over write goes out before the real sweep takes the ports
       S_FINISH: begin
-        if (jobs_idle) begin
+        if (held) begin
+          if (go) begin
+            emit  = 1'b1;
+            evt   = held_event;
+            flush = 1'b1;
+          end
+        end else if (jobs_idle) begin
+          run_end = 1'b1;
           state_n = S_DONE;
         end
       end
@@ -563,6 +647,44 @@ module hsm_sweep_implied
       end
     endcase
 
+    // ------------------------------------------------------------------------
+    // Candidate check
+    // ------------------------------------------------------------------------
+
+    // Taken in S_CHECK, or beside the last event of an emptied level when
+    // the candidate is trusted by then. A source that stays at the same
+    // level keeps its level and head, and a read under way for it goes on.
+    if ((state inside {S_CHECK, S_EMPTY_A, S_EMPTY_B}) && (state_n == S_CHECK) && trusted &&
+        jobs_idle) begin
+      if (cand_ok) begin
+        latch        = 1'b1;
+        price_due_n  = 1'b1;
+        cancelling_n = 1'b0;
+        emptied_n    = '0;
+        source_n     = implied.cand_source;
+        for (int s = 0; s < 2; s++) begin
+          keep[s] = (level_ok[s] || level_fetch[s] || level_due[s]) &&
+              (source[s].instr == implied.cand_source[s].instr) &&
+              (source[s].side == implied.cand_source[s].side) &&
+              (source[s].level == implied.cand_source[s].level);
+          if (!keep[s]) begin
+            level_ok_n[s]    = 1'b0;
+            record_ok_n[s]   = 1'b0;
+            level_due_n[s]   = 1'b0;
+            record_due_n[s]  = 1'b0;
+            level_fetch_n[s] = 1'b1;
+          end
+        end
+        state_n = S_FILL;
+      end else begin
+        state_n = S_FINISH;
+      end
+    end
+
+    // Cancel-both stops the sweep once its cancels are out
+    if (cancelling && (sweep.stp == STP_BOTH) && (state != S_FINISH) && (state_n == S_FINISH)) begin
+      stop_set = 1'b1;
+    end
   end
 
   // ==========================================================================

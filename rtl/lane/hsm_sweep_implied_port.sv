@@ -15,26 +15,32 @@ module hsm_sweep_implied_port
     input  logic                 [       1:0] level_ok,
     input  logic                 [       1:0] record_due,
     input  logic                 [       1:0] record_ok,
-    input  implied_source_t                   source      [2],
-    input  level_t                            level       [2],
-    input  logic                 [SLOT_W-1:0] head        [2],
-    input  logic                 [SLOT_W-1:0] old_slot    [2],
-    input  logic                 [ GEN_W-1:0] old_gen     [2],
-    input  logic                 [SLOT_W-1:0] old_tail    [2],
-    input  logic                 [ QTY_W-1:0] new_open    [2],
-    input  logic                 [ QTY_W-1:0] new_visible [2],
+    input  implied_source_t                   source            [2],
+    input  level_t                            level             [2],
+    input  logic                 [SLOT_W-1:0] head              [2],
+    input  logic                 [SLOT_W-1:0] old_slot          [2],
+    input  logic                 [ GEN_W-1:0] old_gen           [2],
+    input  logic                 [SLOT_W-1:0] old_tail          [2],
+    input  logic                 [ QTY_W-1:0] new_open          [2],
+    input  logic                 [ QTY_W-1:0] new_visible       [2],
     input  logic                 [       1:0] job_tail_set,
     input  logic                 [       1:0] job_head_set,
     input  logic                 [       1:0] job_link_set,
     input  logic                 [       1:0] job_qty_set,
     input  logic                 [       1:0] job_free_set,
-    input  logic                              level_write,
-    input  logic                              current,
-    input  logic                 [       1:0] emptied,
+    input  logic                 [       1:0] job_level_set,
+    input  logic                 [       1:0] job_clear_set,
+    input  logic                 [       1:0] level_hold,
+    input  logic                              early_read,
+    input  logic                              early_source,
+    input  logic                 [SLOT_W-1:0] early_slot,
+    input  logic                              early_clear,
+    input  logic                              early_clear_source,
     output logic                 [       1:0] level_issue,
     output logic                 [       1:0] record_issue,
     output logic                 [       1:0] best_issue,
     output logic                              jobs_idle,
+    output logic                              records_idle,
            hsm_store_if.matcher               store,
            hsm_ladder_if.matcher              ladder
 );
@@ -52,16 +58,62 @@ module hsm_sweep_implied_port
   logic [1:0] job_qty, job_qty_n;
   logic [1:0] job_free, job_free_n;
   logic [1:0] job_best, job_best_n;
+  logic [1:0] job_level, job_level_n;
+  logic [1:0] job_clear, job_clear_n;
   logic [1:0] job_best_set;
   logic [1:0] issue_tail;
   logic [1:0] issue_head;
   logic [1:0] issue_link;
   logic [1:0] issue_qty;
   logic [1:0] issue_free;
+  logic [1:0] issue_level;
+  logic [1:0] issue_clear;
+  logic [1:0] issue_early;
+  logic [1:0] record_wait;
   logic [7:0] write_jobs;
   logic [7:0] write_pick;
+  logic [3:0] level_jobs;
+  logic [3:0] level_pick;
+  logic       level_side;
 
-  assign jobs_idle = ((job_tail | job_head | job_link | job_qty | job_free | job_best) == '0);
+  // ==========================================================================
+  // Left-over writes of this cycle
+  // ==========================================================================
+
+  always_comb begin
+    // The writes that a head read must see go first: the tail link of a
+    // moved iceberg, which may be the next head, and the quantities of a head
+    // shown again in place. Two frees or best prices of one fill go out in
+    // source order.
+    write_jobs = {
+      job_link[B],
+      job_link[A],
+      job_head[B],
+      job_head[A],
+      job_qty[B],
+      job_qty[A],
+      job_tail[B],
+      job_tail[A]
+    };
+    write_pick = go ? (write_jobs & (~write_jobs + 1'b1)) : '0;
+    {issue_link[B], issue_link[A], issue_head[B], issue_head[A], issue_qty[B], issue_qty[A],
+     issue_tail[B], issue_tail[A]} = write_pick;
+    issue_free[A] = go && job_free[A];
+    issue_free[B] = go && job_free[B] && !job_free[A];
+    best_issue[A] = go && job_best[A];
+    best_issue[B] = go && job_best[B] && !job_best[A];
+  end
+
+  // A head read sees the writes posted in its own cycle
+  assign record_wait = (job_tail & ~issue_tail) | (job_qty & ~issue_qty);
+
+  // The next fill may go out beside the last record write of this one
+  assign records_idle = (((job_tail & ~issue_tail) | (job_head & ~issue_head) |
+                          (job_link & ~issue_link) | (job_qty & ~issue_qty) |
+                          (job_free & ~issue_free) | job_best) == '0);
+
+  assign jobs_idle = ((job_tail | job_head | job_link | job_qty | job_free | job_best | job_level |
+                       job_clear) == '0);
 
   // ==========================================================================
   // Requests
@@ -132,7 +184,11 @@ module hsm_sweep_implied_port
 
     // A head record is read once the writes that change its links are
     // posted, and a level's head right behind its level data
-    if (fetching && go) begin
+    if (early_read) begin
+      store.read                 = 1'b1;
+      store.read_slot            = early_slot;
+      record_issue[early_source] = 1'b1;
+    end else if (fetching && go) begin
       if (level_due[A]) begin
         store.read      = 1'b1;
         record_issue[A] = 1'b1;
@@ -141,8 +197,7 @@ module hsm_sweep_implied_port
         record_issue[B] = 1'b1;
       end else begin
         for (int s = 1; s >= 0; s--) begin
-          if (level_ok[s] && !record_ok[s] && !record_due[s] &&
-              !(job_tail[s] || job_head[s] || job_qty[s])) begin
+          if (level_ok[s] && !record_ok[s] && !record_due[s] && !record_wait[s]) begin
             store.read      = 1'b1;
             store.read_slot = head[s];
             record_issue    = '0;
@@ -165,26 +220,6 @@ module hsm_sweep_implied_port
     // ------------------------------------------------------------------------
     // Record writes, slot releases and best prices left over
     // ------------------------------------------------------------------------
-
-    // Link writes go first, because the next head read waits for them. Two
-    // frees or best prices of one fill go out in source order.
-    write_jobs = {
-      job_qty[B],
-      job_qty[A],
-      job_link[B],
-      job_head[B],
-      job_tail[B],
-      job_link[A],
-      job_head[A],
-      job_tail[A]
-    };
-    write_pick = go ? (write_jobs & (~write_jobs + 1'b1)) : '0;
-    {issue_qty[B], issue_qty[A], issue_link[B], issue_head[B], issue_tail[B], issue_link[A],
-     issue_head[A], issue_tail[A]} = write_pick;
-    issue_free[A] = go && job_free[A];
-    issue_free[B] = go && job_free[B] && !job_free[A];
-    best_issue[A] = go && job_best[A];
-    best_issue[B] = go && job_best[B] && !job_best[A];
 
     for (int s = 0; s < 2; s++) begin
       if (issue_tail[s] || issue_head[s] || issue_link[s] || issue_qty[s]) begin
@@ -234,34 +269,44 @@ module hsm_sweep_implied_port
     // Level writes
     // ------------------------------------------------------------------------
 
-    // The row is read beside the clear of its own level, which the search
-    // leaves out
-    if (level_write) begin
-      if (emptied[current]) begin
-        ladder.bit_write      = 1'b1;
-        ladder.row_read       = 1'b1;
-        job_best_set[current] = 1'b1;
-      end else begin
-        ladder.write = 1'b1;
-      end
-      ladder.write_instr = source[current].instr;
-      ladder.write_side  = source[current].side;
-      ladder.write_level = source[current].level;
-      ladder.write_entry = level[current];
-      ladder.bit_instr   = source[current].instr;
-      ladder.bit_side    = source[current].side;
-      ladder.bit_level   = source[current].level;
-      ladder.row_instr   = source[current].instr;
-      ladder.row_side    = source[current].side;
-      ladder.row_level   = source[current].level;
+    // One level job a cycle, source A first. An emptied level goes ahead of
+    // the writes of kept levels, because the next candidate waits for its
+    // new best. It clears its bit and reads its row beside the clear, which
+    // the search leaves out.
+    level_jobs = {
+      job_level[B] && !level_hold[B], job_level[A] && !level_hold[A], job_clear[B], job_clear[A]
+    };
+    level_pick = (go && !early_clear) ? (level_jobs & (~level_jobs + 1'b1)) : '0;
+    {issue_level[B], issue_level[A], issue_clear[B], issue_clear[A]} = level_pick;
+    level_side = early_clear ? early_clear_source : (issue_level[B] || issue_clear[B]);
+
+    if (early_clear || (level_pick != '0)) begin
+      ladder.write       = !early_clear && issue_level[level_side];
+      ladder.bit_write   = early_clear || issue_clear[level_side];
+      ladder.row_read    = early_clear || issue_clear[level_side];
+      ladder.write_instr = source[level_side].instr;
+      ladder.write_side  = source[level_side].side;
+      ladder.write_level = source[level_side].level;
+      ladder.write_entry = level[level_side];
+      ladder.bit_instr   = source[level_side].instr;
+      ladder.bit_side    = source[level_side].side;
+      ladder.bit_level   = source[level_side].level;
+      ladder.row_instr   = source[level_side].instr;
+      ladder.row_side    = source[level_side].side;
+      ladder.row_level   = source[level_side].level;
     end
+    issue_early[A] = early_clear && !early_clear_source;
+    issue_early[B] = early_clear && early_clear_source;
+    job_best_set = issue_clear | issue_early;
 
     job_tail_n = (job_tail & ~issue_tail) | job_tail_set;
     job_head_n = (job_head & ~issue_head) | job_head_set;
     job_link_n = (job_link & ~issue_link) | job_link_set;
-    job_qty_n  = (job_qty & ~issue_qty) | job_qty_set;
+    job_qty_n = (job_qty & ~issue_qty) | job_qty_set;
     job_free_n = (job_free & ~issue_free) | job_free_set;
     job_best_n = (job_best & ~best_issue) | job_best_set;
+    job_level_n = (job_level & ~issue_level & ~job_clear_set) | job_level_set;
+    job_clear_n = (job_clear & ~issue_clear) | (job_clear_set & ~issue_early);
   end
 
   // ==========================================================================
@@ -270,16 +315,26 @@ module hsm_sweep_implied_port
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      job_tail <= '0;
-      job_head <= '0;
-      job_link <= '0;
-      job_qty  <= '0;
-      job_free <= '0;
-      job_best <= '0;
-    end else if ({job_tail, job_head, job_link, job_qty, job_free, job_best} !=
-                 {job_tail_n, job_head_n, job_link_n, job_qty_n, job_free_n, job_best_n}) begin
-      {job_tail, job_head, job_link, job_qty, job_free, job_best} <= {
-        job_tail_n, job_head_n, job_link_n, job_qty_n, job_free_n, job_best_n
+      job_tail  <= '0;
+      job_head  <= '0;
+      job_link  <= '0;
+      job_qty   <= '0;
+      job_free  <= '0;
+      job_best  <= '0;
+      job_level <= '0;
+      job_clear <= '0;
+    end else if ({job_tail, job_head, job_link, job_qty, job_free, job_best, job_level, job_clear} !=
+                 {job_tail_n, job_head_n, job_link_n, job_qty_n, job_free_n, job_best_n,
+                  job_level_n, job_clear_n}) begin
+      {job_tail, job_head, job_link, job_qty, job_free, job_best, job_level, job_clear} <= {
+        job_tail_n,
+        job_head_n,
+        job_link_n,
+        job_qty_n,
+        job_free_n,
+        job_best_n,
+        job_level_n,
+        job_clear_n
       };
     end
   end

@@ -341,8 +341,8 @@ module tb_lane_implied;
     expect_aggressor(SPREAD, SIDE_BUY, transient_id(0), 6, 2, 138);
     expect_source(FRONT, SIDE_SELL, 0, 6, 4, 50);
     expect_source(BACK, SIDE_BUY, 1, 6, 0, 40);
-    expect_level(FRONT, SIDE_SELL, 50, 4);
     expect_level(BACK, SIDE_BUY, 40, 0);
+    expect_level(FRONT, SIDE_SELL, 50, 4);
     expect_cancel(SPREAD, SIDE_BUY, transient_id(0), 2, CXL_IOC);
     compare("lane single");
     $display("lane: ACK %0d, first implied fill %0d cycles after the command is taken", first_of(
@@ -399,13 +399,13 @@ module tb_lane_implied;
       expect_aggressor(SPREAD, SIDE_BUY, transient_id(0), 2, 28 - 2 * i, 138);
       expect_source(FRONT, SIDE_SELL, i, 2, 0, 50);
       expect_source(BACK, SIDE_BUY, 6, 2, 98 - 2 * i, 40);
-      expect_level(FRONT, SIDE_SELL, 50, 10 - 2 * i);
-      expect_level(BACK, SIDE_BUY, 40, 98 - 2 * i);
     end
+    expect_level(FRONT, SIDE_SELL, 50, 0);
+    expect_level(BACK, SIDE_BUY, 40, 88);
     expect_cancel(SPREAD, SIDE_BUY, transient_id(0), 18, CXL_IOC);
     compare("lane steady");
-    if (observed.size() > 11) begin
-      $display("lane: implied fill to fill %0d cycles", observed_cycle[6] - observed_cycle[1]);
+    if (observed.size() > 7) begin
+      $display("lane: implied fill to fill %0d cycles", observed_cycle[4] - observed_cycle[1]);
     end
 
     if (errors == 0 && checked > 0) begin

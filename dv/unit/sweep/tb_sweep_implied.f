@@ -14,6 +14,7 @@ rtl/lane/hsm_price_ladder.sv
 rtl/lane/hsm_sweep_fok.sv
 rtl/lane/hsm_sweep_fok_check.sv
 rtl/lane/hsm_sweep_implied_port.sv
+rtl/lane/hsm_sweep_implied_held.sv
 rtl/lane/hsm_sweep_implied.sv
 rtl/lane/hsm_sweep_hand_off.sv
 rtl/lane/hsm_sweep.sv
@@ -22,6 +23,6 @@ rtl/lane/hsm_free_queue_chk.sv
 rtl/lane/hsm_order_store_chk.sv
 rtl/lane/hsm_sweep_chk.sv
 +incdir+dv/unit/sweep
-dv/unit/sweep/tb_sweep_implied_bind.sv
+rtl/lane/hsm_order_store_bind.sv
 rtl/lane/hsm_sweep_bind.sv
 dv/unit/sweep/tb_sweep_implied.sv

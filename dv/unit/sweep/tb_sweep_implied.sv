@@ -236,9 +236,15 @@ module tb_sweep_implied;
   // ==========================================================================
 
   // The best prices as written on the ladder port. The candidate reflects
-  // the writes of two cycles back and the aggressor of the same cycle.
-  best_t best_now [INSTRS][2];
+  // the writes of two cycles back, the instrument of the cycle before and
+  // the side of the same cycle, as the implied unit does. The command
+  // engine shows the instrument on its lookup from the cycle the command
+  // is taken.
+  best_t best_now[INSTRS][2];
   best_t best_seen[INSTRS][2];
+  logic [LOCAL_INSTR_W-1:0] cand_instr_seen;
+
+  assign implied.look_instr = sweep.instr;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -247,6 +253,7 @@ module tb_sweep_implied;
       best_now[ladder.best_write_instr][ladder.best_write_side] <= ladder.best_write_value;
     end
     best_seen <= best_now;
+    cand_instr_seen <= implied.cand_instr;
   end
 
   function automatic implied_source_t source_of(int instr, bit side);
@@ -279,7 +286,7 @@ module tb_sweep_implied;
       int level;
       int offset;
       bit member;
-      target = int'(implied.cand_instr);
+      target = int'(cand_instr_seen);
       offset = BASE[REL_FRONT[r]] - BASE[REL_BACK[r]] - BASE[REL_SPREAD[r]];
       first_side = ask ? SIDE_SELL : SIDE_BUY;
       second_side = ask ? SIDE_BUY : SIDE_SELL;

@@ -9,6 +9,18 @@
 
 free_entry_t model_freed[$];
 
+// Source levels changed by the implied run under way that still hold
+// orders, each with the spread of its relation and its source number
+typedef struct {
+  int spread;
+  int source;
+  int instr;
+  bit side;
+  int level;
+} model_pending_t;
+
+model_pending_t model_pending[$];
+
 function automatic bit model_reaches(bit side, int limit, int level);
   return (side == SIDE_BUY) ? (level <= limit) : (level >= limit);
 endfunction
@@ -32,10 +44,12 @@ endfunction
 
 // Best implied price opposite the aggressor, from the implied price table
 function automatic bit model_candidate(input int target, input bit side, output int level,
-                                       output int source_instr[2], output bit source_side[2]);
+                                       output int source_instr[2], output bit source_side[2],
+                                       output int spread);
   bit found = 1'b0;
   bit ask = side == SIDE_BUY;
   level = 0;
+  spread = 0;
   source_instr = '{0, 0};
   source_side = '{0, 0};
   for (int r = 0; r < RELATIONS; r++) begin
@@ -66,6 +80,7 @@ function automatic bit model_candidate(input int target, input bit side, output 
     level = price;
     source_instr = '{first_instr, second_instr};
     source_side = '{first_side, second_side};
+    spread = REL_SPREAD[r];
   end
   return found;
 endfunction
@@ -92,19 +107,48 @@ function automatic void model_cancel(int instr, bit side, int level);
   model_freed.push_back(queue[instr][side][level].pop_front());
 endfunction
 
+// A source level that emptied reports at once, and one that still holds
+// orders waits for the end of the run
+function automatic void model_changed(int spread, int source, int instr, bit side, int level);
+  foreach (model_pending[i]) begin
+    if (model_pending[i].instr == instr && model_pending[i].side == side) begin
+      model_pending.delete(i);
+      break;
+    end
+  end
+  if (queue[instr][side][level].size() == 0) begin
+    expect_level(instr, side, level, 0);
+  end else begin
+    model_pending.push_back('{spread, source, instr, side, level});
+  end
+endfunction
+
+// End of an implied run: by spread instrument number, then source order
+function automatic void model_end_run();
+  model_pending.sort(p) with (((GLOBAL + p.spread) << 1) + p.source);
+  foreach (model_pending[i]) begin
+    expect_level(model_pending[i].instr, model_pending[i].side, model_pending[i].level,
+                 model_visible(model_pending[i].instr, model_pending[i].side, model_pending[i].level
+                 ));
+  end
+  model_pending.delete();
+endfunction
+
 function automatic void model_sweep(input int instr, input bit side, input int limit, input int qty,
                                     input int stp, output int remaining, output bit stopped);
   remaining = qty;
   stopped   = 1'b0;
   model_freed.delete();
+  model_pending.delete();
   while (remaining != 0 && !stopped) begin
     int real_level = best_level(instr, !side);
     bit real_ok = real_level >= 0 && model_reaches(side, limit, real_level);
     int implied_level;
     int source_instr[2];
     bit source_side[2];
+    int spread;
     bit implied_ok = model_candidate(
-        instr, side, implied_level, source_instr, source_side
+        instr, side, implied_level, source_instr, source_side, spread
     ) && model_reaches(
         side, limit, implied_level
     );
@@ -129,8 +173,7 @@ function automatic void model_sweep(input int instr, input bit side, input int l
           if (same[s]) begin
             expect_cancel(source_instr[s], source_side[s], head[s], rec[s].open);
             model_cancel(source_instr[s], source_side[s], level[s]);
-            expect_level(source_instr[s], source_side[s], level[s], model_visible(
-                         source_instr[s], source_side[s], level[s]));
+            model_changed(spread, s, source_instr[s], source_side[s], level[s]);
           end
         end
         stopped = stp == STP_BOTH;
@@ -145,12 +188,12 @@ function automatic void model_sweep(input int instr, input bit side, input int l
       end
       for (int s = 0; s < 2; s++) model_take(source_instr[s], source_side[s], level[s], fill);
       for (int s = 0; s < 2; s++) begin
-        expect_level(source_instr[s], source_side[s], level[s], model_visible(
-                     source_instr[s], source_side[s], level[s]));
+        model_changed(spread, s, source_instr[s], source_side[s], level[s]);
       end
       remaining -= fill;
     end else if (real_ok) begin
       bit changed = 1'b0;
+      model_end_run();
       while (queue[instr][!side][real_level].size() != 0 && remaining != 0 && !stopped) begin
         free_entry_t head = queue[instr][!side][real_level][0];
         record_t rec = records[head.slot];
@@ -176,6 +219,7 @@ function automatic void model_sweep(input int instr, input bit side, input int l
       break;
     end
   end
+  model_end_run();
 endfunction
 
 // ============================================================================

@@ -5,8 +5,9 @@
 // Levels of S are spread prices plus 128, so with F and K at levels lf and
 // lk the implied S ask is lf - lk + 128 when F is an ask and K a bid.
 
-// Five events a fill leave the lane one a cycle
-localparam int STEADY_CYCLES = 5;
+// Three reports a fill leave the lane one a cycle, and the level events of
+// kept source levels wait for the end of the run
+localparam int STEADY_CYCLES = 3;
 
 // ============================================================================
 // One fill that empties the back leg
@@ -23,8 +24,8 @@ task automatic test_single();
   expect_aggressor(SPREAD, SIDE_BUY, 6, 2, 138);
   expect_source(FRONT, SIDE_SELL, front, 6, 4, 50);
   expect_source(BACK, SIDE_BUY, back, 6, 0, 40);
-  expect_level(FRONT, SIDE_SELL, 50, 4);
   expect_level(BACK, SIDE_BUY, 40, 0);
+  expect_level(FRONT, SIDE_SELL, 50, 4);
   compare("single");
   check_value("single remaining", result_remaining, 2);
   check_value("single stopped", result_stopped, 0);
@@ -58,17 +59,12 @@ task automatic test_steady();
   expect_aggressor(SPREAD, SIDE_BUY, 5, 25, 138);
   expect_source(FRONT, SIDE_SELL, front[0], 5, 0, 50);
   expect_source(BACK, SIDE_BUY, back[0], 5, 7, 40);
-  expect_level(FRONT, SIDE_SELL, 50, 10);
-  expect_level(BACK, SIDE_BUY, 40, 7);
   expect_aggressor(SPREAD, SIDE_BUY, 5, 20, 138);
   expect_source(FRONT, SIDE_SELL, front[1], 5, 0, 50);
   expect_source(BACK, SIDE_BUY, back[0], 5, 2, 40);
-  expect_level(FRONT, SIDE_SELL, 50, 5);
-  expect_level(BACK, SIDE_BUY, 40, 2);
   expect_aggressor(SPREAD, SIDE_BUY, 2, 18, 138);
   expect_source(FRONT, SIDE_SELL, front[2], 2, 3, 50);
   expect_source(BACK, SIDE_BUY, back[0], 2, 0, 40);
-  expect_level(FRONT, SIDE_SELL, 50, 3);
   expect_level(BACK, SIDE_BUY, 40, 0);
 
   // At 140 with K bid 38, the front head kept from the last fill
@@ -76,14 +72,14 @@ task automatic test_steady();
   expect_source(FRONT, SIDE_SELL, front[2], 3, 0, 50);
   expect_source(BACK, SIDE_BUY, back[1], 3, 7, 38);
   expect_level(FRONT, SIDE_SELL, 50, 0);
-  expect_level(BACK, SIDE_BUY, 38, 7);
 
-  // At 142 with F ask 52
+  // At 142 with F ask 52. The back leg empties and ends the run, which
+  // reports the front level left over.
   expect_aggressor(SPREAD, SIDE_BUY, 7, 8, 142);
   expect_source(FRONT, SIDE_SELL, front[3], 7, 13, 52);
   expect_source(BACK, SIDE_BUY, back[1], 7, 0, 38);
-  expect_level(FRONT, SIDE_SELL, 52, 13);
   expect_level(BACK, SIDE_BUY, 38, 0);
+  expect_level(FRONT, SIDE_SELL, 52, 13);
   compare("steady");
   check_value("steady remaining", result_remaining, 8);
   frees.push_back(front[0]);
@@ -96,7 +92,7 @@ task automatic test_steady();
   check_best("steady front", FRONT, SIDE_SELL, 1, 52);
   check_level("steady front 52", FRONT, SIDE_SELL, 52, 13, 0, front[3], front[3]);
   check_order("steady front 52 order", front[3], 13, 13);
-  if (observed.size() >= 25) begin
+  if (observed.size() == 19) begin
     $display("implied fill to fill, same levels: %0d and %0d cycles", aggressor_gap(0, 1),
              aggressor_gap(1, 2));
     $display("implied fill to fill, source B level emptied: %0d cycles, source A: %0d",
@@ -106,6 +102,62 @@ task automatic test_steady();
       check_value("steady fill interval", aggressor_gap(0, 1), STEADY_CYCLES);
       check_value("steady fill interval", aggressor_gap(1, 2), STEADY_CYCLES);
     end
+  end
+endtask
+
+// Both heads used up whole at every fill, the next two heads read behind
+task automatic test_both_heads();
+  free_entry_t front[4];
+  free_entry_t back [4];
+  reset_dut();
+  foreach (front[i]) rest(FRONT, SIDE_SELL, 50, 3, REST_FIRM, 0, front[i]);
+  foreach (back[i]) rest(BACK, SIDE_BUY, 40, 3, REST_FIRM, 0, back[i]);
+  run_sweep(SPREAD, SIDE_BUY, 138, 12);
+  foreach (front[i]) begin
+    expect_aggressor(SPREAD, SIDE_BUY, 3, 9 - 3 * i, 138);
+    expect_source(FRONT, SIDE_SELL, front[i], 3, 0, 50);
+    expect_source(BACK, SIDE_BUY, back[i], 3, 0, 40);
+  end
+  expect_level(FRONT, SIDE_SELL, 50, 0);
+  expect_level(BACK, SIDE_BUY, 40, 0);
+  compare("both heads");
+  check_value("both heads remaining", result_remaining, 0);
+  if (observed.size() == 14) begin
+    $display("implied fill to fill, both heads used up: %0d cycles", aggressor_gap(0, 1));
+    if (go_percent == 100) begin
+      for (int i = 0; i < 3; i++) begin
+        check_value("both heads fill interval", aggressor_gap(i, i + 1), STEADY_CYCLES);
+      end
+    end
+  end
+endtask
+
+// Both source levels emptied by each fill, reported at once
+task automatic test_both_emptied();
+  free_entry_t front[2];
+  free_entry_t back [2];
+  reset_dut();
+  rest(FRONT, SIDE_SELL, 50, 5, REST_FIRM, 0, front[0]);
+  rest(FRONT, SIDE_SELL, 52, 5, REST_FIRM, 0, front[1]);
+  rest(BACK, SIDE_BUY, 40, 5, REST_FIRM, 0, back[0]);
+  rest(BACK, SIDE_BUY, 38, 5, REST_FIRM, 0, back[1]);
+  run_sweep(SPREAD, SIDE_BUY, 145, 12);
+  expect_aggressor(SPREAD, SIDE_BUY, 5, 7, 138);
+  expect_source(FRONT, SIDE_SELL, front[0], 5, 0, 50);
+  expect_source(BACK, SIDE_BUY, back[0], 5, 0, 40);
+  expect_level(FRONT, SIDE_SELL, 50, 0);
+  expect_level(BACK, SIDE_BUY, 40, 0);
+  expect_aggressor(SPREAD, SIDE_BUY, 5, 2, 142);
+  expect_source(FRONT, SIDE_SELL, front[1], 5, 0, 52);
+  expect_source(BACK, SIDE_BUY, back[1], 5, 0, 38);
+  expect_level(FRONT, SIDE_SELL, 52, 0);
+  expect_level(BACK, SIDE_BUY, 38, 0);
+  compare("both emptied");
+  check_value("both emptied remaining", result_remaining, 2);
+  check_best("both emptied front", FRONT, SIDE_SELL, 0, 0);
+  check_best("both emptied back", BACK, SIDE_BUY, 0, 0);
+  if (observed.size() == 10) begin
+    $display("implied fill to fill, both levels emptied: %0d cycles", aggressor_gap(0, 1));
   end
 endtask
 
@@ -250,7 +302,6 @@ task automatic test_stp();
   rest(BACK, SIDE_BUY, 40, 10, REST_FIRM, 0, back[0]);
   run_sweep(SPREAD, SIDE_BUY, 140, 4, STP_RESTING);
   expect_cancel(FRONT, SIDE_SELL, front[0], 5);
-  expect_level(FRONT, SIDE_SELL, 50, 5);
   expect_aggressor(SPREAD, SIDE_BUY, 4, 0, 138);
   expect_source(FRONT, SIDE_SELL, front[1], 4, 1, 50);
   expect_source(BACK, SIDE_BUY, back[0], 4, 6, 40);
@@ -322,20 +373,16 @@ task automatic test_iceberg();
   expect_aggressor(SPREAD, SIDE_BUY, 4, 6, 138);
   expect_source(FRONT, SIDE_SELL, front[0], 4, 8, 50);
   expect_source(BACK, SIDE_BUY, back, 4, 96, 40);
-  expect_level(FRONT, SIDE_SELL, 50, 9);
-  expect_level(BACK, SIDE_BUY, 40, 96);
   expect_aggressor(SPREAD, SIDE_BUY, 5, 1, 138);
   expect_source(FRONT, SIDE_SELL, front[1], 5, 0, 50);
   expect_source(BACK, SIDE_BUY, back, 5, 91, 40);
-  expect_level(FRONT, SIDE_SELL, 50, 4);
-  expect_level(BACK, SIDE_BUY, 40, 91);
   expect_aggressor(SPREAD, SIDE_BUY, 1, 0, 138);
   expect_source(FRONT, SIDE_SELL, front[0], 1, 7, 50);
   expect_source(BACK, SIDE_BUY, back, 1, 90, 40);
   expect_level(FRONT, SIDE_SELL, 50, 3);
   expect_level(BACK, SIDE_BUY, 40, 90);
   compare("iceberg moved");
-  if (observed.size() == 15) begin
+  if (observed.size() == 11) begin
     $display("implied fill to fill, iceberg moved behind one order: %0d cycles", aggressor_gap(0, 1
              ));
   end
@@ -351,15 +398,13 @@ task automatic test_iceberg();
   expect_aggressor(SPREAD, SIDE_BUY, 4, 2, 138);
   expect_source(FRONT, SIDE_SELL, front[0], 4, 6, 50);
   expect_source(BACK, SIDE_BUY, back, 4, 96, 40);
-  expect_level(FRONT, SIDE_SELL, 50, 4);
-  expect_level(BACK, SIDE_BUY, 40, 96);
   expect_aggressor(SPREAD, SIDE_BUY, 2, 0, 138);
   expect_source(FRONT, SIDE_SELL, front[0], 2, 4, 50);
   expect_source(BACK, SIDE_BUY, back, 2, 94, 40);
   expect_level(FRONT, SIDE_SELL, 50, 2);
   expect_level(BACK, SIDE_BUY, 40, 94);
   compare("iceberg alone");
-  if (observed.size() == 10) begin
+  if (observed.size() == 8) begin
     $display("implied fill to fill, iceberg shown again alone: %0d cycles", aggressor_gap(0, 1));
   end
   check_level("iceberg alone front", FRONT, SIDE_SELL, 50, 2, 2, front[0], front[0]);
@@ -443,18 +488,12 @@ task automatic test_two_icebergs();
   expect_aggressor(SPREAD, SIDE_BUY, 3, 17, 138);
   expect_source(FRONT, SIDE_SELL, front[0], 3, 6, 50);
   expect_source(BACK, SIDE_BUY, back[0], 3, 5, 40);
-  expect_level(FRONT, SIDE_SELL, 50, 5);
-  expect_level(BACK, SIDE_BUY, 40, 8);
   expect_aggressor(SPREAD, SIDE_BUY, 2, 15, 138);
   expect_source(FRONT, SIDE_SELL, front[1], 2, 0, 50);
   expect_source(BACK, SIDE_BUY, back[1], 2, 3, 40);
-  expect_level(FRONT, SIDE_SELL, 50, 3);
-  expect_level(BACK, SIDE_BUY, 40, 6);
   expect_aggressor(SPREAD, SIDE_BUY, 3, 12, 138);
   expect_source(FRONT, SIDE_SELL, front[0], 3, 3, 50);
   expect_source(BACK, SIDE_BUY, back[1], 3, 0, 40);
-  expect_level(FRONT, SIDE_SELL, 50, 3);
-  expect_level(BACK, SIDE_BUY, 40, 3);
   expect_aggressor(SPREAD, SIDE_BUY, 3, 9, 138);
   expect_source(FRONT, SIDE_SELL, front[0], 3, 0, 50);
   expect_source(BACK, SIDE_BUY, back[0], 3, 2, 40);
@@ -468,7 +507,7 @@ task automatic test_two_icebergs();
   check_freed("two icebergs", frees);
   check_level("two icebergs back", BACK, SIDE_BUY, 40, 2, 0, back[0], back[0]);
   check_order("two icebergs back order", back[0], 2, 2);
-  if (observed.size() == 20) begin
+  if (observed.size() == 14) begin
     $display("implied fill to fill, both heads moved: %0d cycles, one head shown again: %0d cycles",
              aggressor_gap(0, 1), aggressor_gap(2, 3));
   end
@@ -484,7 +523,6 @@ task automatic test_stp_iceberg();
   rest(BACK, SIDE_BUY, 40, 10, REST_FIRM, 0, back);
   run_sweep(SPREAD, SIDE_BUY, 140, 2, STP_RESTING);
   expect_cancel(FRONT, SIDE_SELL, front[0], 10);
-  expect_level(FRONT, SIDE_SELL, 50, 3);
   expect_aggressor(SPREAD, SIDE_BUY, 2, 0, 138);
   expect_source(FRONT, SIDE_SELL, front[1], 2, 1, 50);
   expect_source(BACK, SIDE_BUY, back, 2, 8, 40);
@@ -548,12 +586,12 @@ task automatic test_long();
     expect_aggressor(SPREAD, SIDE_BUY, 2, 28 - 2 * i, 138);
     expect_source(FRONT, SIDE_SELL, front[i], 2, 0, 50);
     expect_source(BACK, SIDE_BUY, back, 2, 98 - 2 * i, 40);
-    expect_level(FRONT, SIDE_SELL, 50, 22 - 2 * i);
-    expect_level(BACK, SIDE_BUY, 40, 98 - 2 * i);
   end
+  expect_level(FRONT, SIDE_SELL, 50, 0);
+  expect_level(BACK, SIDE_BUY, 40, 76);
   compare("long");
   check_value("long remaining", result_remaining, 6);
-  if (go_percent == 100 && observed.size() == 60) begin
+  if (go_percent == 100 && observed.size() == 38) begin
     for (int i = 0; i < 11; i++) begin
       check_value("long fill interval", aggressor_gap(i, i + 1), STEADY_CYCLES);
     end
@@ -584,20 +622,20 @@ task automatic test_two_relations();
   expect_aggressor(FRONT, SIDE_BUY, 4, 16, 28);
   expect_source(FRONT_TWO, SIDE_SELL, front_two, 4, 6, 80);
   expect_source(SPREAD_TWO, SIDE_BUY, spread_two[0], 4, 0, 180);
-  expect_level(FRONT_TWO, SIDE_SELL, 80, 6);
   expect_level(SPREAD_TWO, SIDE_BUY, 180, 0);
   // T at 38 is now behind S at 32
   expect_aggressor(FRONT, SIDE_BUY, 3, 13, 32);
   expect_source(SPREAD, SIDE_SELL, spread[0], 3, 0, 100);
   expect_source(BACK, SIDE_SELL, back, 3, 7, 60);
   expect_level(SPREAD, SIDE_SELL, 100, 0);
-  expect_level(BACK, SIDE_SELL, 60, 7);
-  // S at 33, then S asks run out and T at 38 is beyond the limit
+  // S at 33, then S asks run out and T at 38 is beyond the limit. The run
+  // ends with the kept levels of S, the lower spread number, then of T.
   expect_aggressor(FRONT, SIDE_BUY, 5, 8, 33);
   expect_source(SPREAD, SIDE_SELL, spread[1], 5, 0, 101);
   expect_source(BACK, SIDE_SELL, back, 5, 2, 60);
   expect_level(SPREAD, SIDE_SELL, 101, 0);
   expect_level(BACK, SIDE_SELL, 60, 2);
+  expect_level(FRONT_TWO, SIDE_SELL, 80, 6);
   compare("two relations");
   check_value("two relations remaining", result_remaining, 8);
   check_best("two relations second", SPREAD_TWO, SIDE_BUY, 1, 170);
@@ -618,10 +656,10 @@ task automatic test_two_relations();
   expect_source(SPREAD, SIDE_SELL, spread[0], 3, 0, 100);
   expect_source(BACK, SIDE_SELL, back, 3, 7, 60);
   expect_level(SPREAD, SIDE_SELL, 100, 0);
-  expect_level(BACK, SIDE_SELL, 60, 7);
   expect_aggressor(FRONT, SIDE_BUY, 1, 0, 32);
   expect_source(FRONT_TWO, SIDE_SELL, front_two, 1, 9, 80);
   expect_source(SPREAD_TWO, SIDE_BUY, spread_two[0], 1, 1, 176);
+  expect_level(BACK, SIDE_SELL, 60, 7);
   expect_level(FRONT_TWO, SIDE_SELL, 80, 9);
   expect_level(SPREAD_TWO, SIDE_BUY, 176, 1);
   compare("equal relations");
@@ -701,6 +739,8 @@ endtask
 task automatic run_tests();
   test_single();
   test_steady();
+  test_both_heads();
+  test_both_emptied();
   test_mixed();
   test_implied_first();
   test_equal_later();
