@@ -682,6 +682,8 @@ module hsm_implied
       .SLOTS(SLOTS),
       .LINKS(LINKS)
   ) u_look (
+      .clk              (clk),
+      .rst_n            (rst_n),
       .look_instr       (port.look_instr),
       .look_side        (port.look_side),
       .look_valid       (port.look_valid),
@@ -736,6 +738,9 @@ module hsm_implied
       .tops_start        (port.tops_start),
       .tops_owns         (port.tops_owns),
       .tops_done         (port.tops_done),
+      .tops_fetch        (port.tops_fetch),
+      .tops_hold         (port.tops_hold),
+      .tops_hold_next    (port.tops_hold_next),
       .tops_emit         (port.tops_emit),
       .tops_evt          (port.tops_evt),
       .fetch_read        (port.fetch_read),
@@ -769,13 +774,33 @@ module hsm_implied
       .busy              (tops_busy)
   );
 
+  // ==========================================================================
+  // Settled flag
+  // ==========================================================================
+
+  // A change seen on the ports sets a change flag in the next cycle and the
+  // marks one cycle later, and a best write reaches the candidates in the
+  // same two cycles. A cycle without flags, pending read data or a phase
+  // write in the cycle before therefore has marks, dirty and candidates
+  // that reflect every earlier change.
   logic change_pending;
+  logic phase_seen;
 
   always_comb begin
     change_pending = best_change || write_change || read_change;
     for (int s = 0; s < SLOTS; s++) change_pending = change_pending || own_change[s];
   end
 
-  assign quiet = !port.dirty && !tops_busy && cfg_idle && !read_pending && !change_pending;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_seen <= 1'b0;
+    end else if (phase_seen != port.phase_write) begin
+      phase_seen <= port.phase_write;
+    end
+  end
+
+  assign port.settled = !read_pending && !change_pending && !phase_seen;
+
+  assign quiet = !port.dirty && !tops_busy && cfg_idle && port.settled && !port.tops_owed;
 
 endmodule

@@ -16,6 +16,10 @@ module hsm_implied_chk
     input logic                        tops_start,
     input logic                        tops_owns,
     input logic                        tops_done,
+    input logic                        tops_fetch,
+    input logic                        tops_hold,
+    input logic                        tops_hold_next,
+    input logic                        source_read,
     input logic                        tops_emit,
     input event_t                      tops_evt,
     input logic                        fetch_read,
@@ -24,8 +28,12 @@ module hsm_implied_chk
     input logic   [ LOCAL_INSTR_W-1:0] best_instr,
     input logic                        marks_clear,
     input logic                        busy,
-    input logic                        book_write,
+    input logic                        level_write,
+    input logic   [ LOCAL_INSTR_W-1:0] level_instr,
+    input logic                        best_write,
+    input logic   [ LOCAL_INSTR_W-1:0] best_target,
     input logic                        dirty,
+    input logic                        settled,
     input logic                        quiet,
     input logic   [MAX_LANE_INSTR-1:0] related,
     input logic                        slot_used      [SLOTS],
@@ -36,8 +44,32 @@ module hsm_implied_chk
   localparam int KEY_W = INSTR_W + 1;
 
   implied_pair_t pair;
+  logic          book_write;
 
   assign pair = event_implied_pair(tops_evt);
+
+  // Book writes that the unit keeps, those of instruments in a relation
+  assign book_write = (level_write && related[level_instr]) || (best_write && related[best_target]);
+
+  // Registered history
+  logic busy_q;
+  logic owns_q;
+  logic done_q;
+  logic settled_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q    <= 1'b0;
+      owns_q    <= 1'b0;
+      done_q    <= 1'b0;
+      settled_q <= 1'b0;
+    end else begin
+      busy_q    <= busy;
+      owns_q    <= tops_owns;
+      done_q    <= tops_done;
+      settled_q <= settled;
+    end
+  end
 
   // ==========================================================================
   // Engine side
@@ -51,33 +83,84 @@ module hsm_implied_chk
   assert property (@(posedge clk) disable iff (!rst_n) cfg_relation |-> cfg_idle && !busy)
   else $error("relation write while the unit is busy");
 
-  // The step is busy from its tops_start cycle
+  // The step is busy from its tops_start cycle, which may follow the done
+  // cycle of the step before
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) tops_start |-> tops_owns && !$past(busy))
-  else $error("tops step started while one runs or without the book");
+  assert property (@(posedge clk) disable iff (!rst_n) tops_start |-> !busy_q || done_q)
+  else $error("tops step started while one runs");
 
-  // The unit must have seen every write before the step starts
-  logic [1:0] recent_write;
+  // A step without the book ports must not need a fetch
+  a_start_no_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) tops_start && !tops_owns |-> !tops_fetch)
+  else $error("tops step without the book ports needs a fetch");
+
+  // The unit must have seen every write before the step starts. An earlier
+  // write that changed nothing the unit keeps is allowed, and settled covers
+  // the rest.
+  logic write_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      recent_write <= '0;
+      write_seen <= 1'b0;
     end else begin
-      recent_write <= {recent_write[0], book_write};
+      write_seen <= book_write;
     end
   end
 
   a_start_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) tops_start |-> recent_write == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) tops_start |-> !write_seen)
   else $error("tops step started over a book write the unit has not seen");
 
-  a_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) busy |-> tops_owns)
-  else $error("book taken from a running tops step");
+  // The engine asks for a step in the cycle after the unit reported settled
+  a_start_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) tops_start |-> settled_q)
+  else $error("tops step asked for before the unit settled");
 
+  // An owned step keeps the ports to its end, and a step beside the next
+  // command never gets them
+  a_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   busy && busy_q && !done_q |-> tops_owns == owns_q)
+  else $error("book ports taken from or given to a running tops step");
+
+  a_hold_free :
+  assert property (@(posedge clk) disable iff (!rst_n) tops_owns && !tops_start |-> !tops_hold)
+  else $error("owned tops step holds the next command");
+
+  a_hold_step :
+  assert property (@(posedge clk) disable iff (!rst_n) tops_hold |-> busy)
+  else $error("next command held without a tops step");
+
+  a_hold_next :
+  assert property (@(posedge clk) disable iff (!rst_n) tops_hold_next |-> tops_hold)
+  else $error("next-cycle hold free while this cycle is held");
+
+  // The tops of a message read the book as the message left it: no book
+  // write of the next command comes before a source read of the step
+  logic written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tops_start) begin
+      written <= 1'b0;
+    end else if (busy && book_write && !written) begin
+      written <= 1'b1;
+    end
+  end
+
+  a_read_unwritten :
+  assert property (@(posedge clk) disable iff (!rst_n) source_read && !tops_start |-> !written)
+  else $error("tops step reads a source after a book write of the next command");
+
+  // A step beside the next command reads its sources first, so the hold
+  // ends before its events do
+  a_hold_first :
+  assert property (@(posedge clk) disable iff (!rst_n) tops_done |-> !tops_hold)
+  else $error("tops step ended while it still holds the next command");
+
+  // Book writes while the step reads its sources would change them
   a_no_book_write :
-  assert property (@(posedge clk) disable iff (!rst_n) busy |-> !book_write)
-  else $error("book written during a tops step");
+  assert property (@(posedge clk) disable iff (!rst_n) (busy && tops_owns) || tops_hold |-> !book_write)
+  else $error("book written while a tops step reads its sources");
 
   a_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_look |-> best_instr == fetch_instr)
@@ -88,7 +171,7 @@ module hsm_implied_chk
   // ==========================================================================
 
   a_emit_go :
-  assert property (@(posedge clk) disable iff (!rst_n) tops_emit |-> go && tops_owns && busy)
+  assert property (@(posedge clk) disable iff (!rst_n) tops_emit |-> go && busy)
   else $error("implied top emitted without go");
 
   a_emit_kind :
@@ -114,17 +197,22 @@ module hsm_implied_chk
   assert property (@(posedge clk) disable iff (!rst_n) fetch_read |-> tops_owns && busy)
   else $error("level fetch outside a tops step");
 
+  a_done_go :
+  assert property (@(posedge clk) disable iff (!rst_n) tops_done |-> go && busy)
+  else $error("tops done without go");
+
   a_done_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) tops_done |-> !tops_emit && !fetch_read)
-  else $error("tops done in a cycle with a request");
+  assert property (@(posedge clk) disable iff (!rst_n) tops_done |-> !fetch_read)
+  else $error("tops done in a cycle with a fetch");
 
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) tops_done |=> !tops_done && !busy)
+  assert property (@(posedge clk) disable iff (!rst_n) tops_done |=> !tops_done && (!busy || tops_start))
   else $error("tops done held");
 
   a_clear_done :
-  assert property (@(posedge clk) disable iff (!rst_n) marks_clear == tops_done)
-  else $error("marks cleared outside the end of a tops step");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   marks_clear == (tops_owns ? tops_done : tops_start))
+  else $error("marks cleared outside the end of an owned step or the start of another");
 
   // Tops leave in ascending instrument number and bid before ask
   logic             last_valid;
@@ -154,8 +242,13 @@ module hsm_implied_chk
   // ==========================================================================
 
   a_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !dirty && !busy)
+  assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !dirty && !busy && settled)
   else $error("quiet with pending tops");
+
+  // Nothing is marked once a settled unit is idle with dirty low
+  a_dirty_marks :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && !dirty && !busy |-> !tops_fetch)
+  else $error("fetch needed with nothing marked");
 
   int used_count;
 
@@ -185,5 +278,65 @@ module hsm_implied_chk
   a_ranks :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(cfg_idle) |-> ranks_ordered())
   else $error("slot ranks out of instrument order");
+
+  // ==========================================================================
+  // Proof forms
+  // ==========================================================================
+
+  // The handshake and state rules again, each as one clocked expression
+  // over the registered history above, the form that the proof flow reads
+  f_start_idle :
+  assert property (@(posedge clk) !rst_n || !tops_start || !busy_q || done_q);
+
+  f_start_settled :
+  assert property (@(posedge clk) !rst_n || !tops_start || !write_seen);
+
+  f_start_flag :
+  assert property (@(posedge clk) !rst_n || !tops_start || settled_q);
+
+  f_start_no_fetch :
+  assert property (@(posedge clk) !rst_n || !tops_start || tops_owns || !tops_fetch);
+
+  f_owned :
+  assert property (@(posedge clk) !rst_n || !busy || !busy_q || done_q || (tops_owns == owns_q));
+
+  f_hold_free :
+  assert property (@(posedge clk) !rst_n || !tops_owns || tops_start || !tops_hold);
+
+  f_hold_step :
+  assert property (@(posedge clk) !rst_n || !tops_hold || busy);
+
+  f_hold_first :
+  assert property (@(posedge clk) !rst_n || !tops_done || !tops_hold);
+
+  f_no_book_write :
+  assert property (@(posedge clk) !rst_n || !((busy && tops_owns) || tops_hold) || !book_write);
+
+  f_emit_go :
+  assert property (@(posedge clk) !rst_n || !tops_emit || (go && busy));
+
+  f_fetch_owned :
+  assert property (@(posedge clk) !rst_n || !fetch_read || (tops_owns && busy));
+
+  f_done_go :
+  assert property (@(posedge clk) !rst_n || !tops_done || (go && busy));
+
+  f_done_alone :
+  assert property (@(posedge clk) !rst_n || !tops_done || !fetch_read);
+
+  f_hold_next :
+  assert property (@(posedge clk) !rst_n || !tops_hold_next || tops_hold);
+
+  f_read_unwritten :
+  assert property (@(posedge clk) !rst_n || !source_read || tops_start || !written);
+
+  f_done_once :
+  assert property (@(posedge clk) !rst_n || !done_q || (!tops_done && (!busy || tops_start)));
+
+  f_clear :
+  assert property (@(posedge clk) !rst_n || (marks_clear == (tops_owns ? tops_done : tops_start)));
+
+  f_quiet :
+  assert property (@(posedge clk) !rst_n || !quiet || (!dirty && !busy && settled));
 
 endmodule

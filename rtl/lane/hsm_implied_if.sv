@@ -25,7 +25,8 @@ interface hsm_implied_if;
 
   // Sweep candidate for the aggressor, with its two sources in the order of
   // their fill events; equal prices of two relations go to the spread with
-  // the lower instrument number
+  // the lower instrument number. The candidate follows cand_instr a cycle
+  // later and cand_side at once.
   logic        [  LOCAL_INSTR_W-1:0] cand_instr;
   logic                              cand_side;
   logic                              cand_valid;
@@ -33,17 +34,28 @@ interface hsm_implied_if;
   implied_source_t                   cand_source     [2];
 
   // Implied tops are due: a source or the activity of a relation changed
-  // since the last tops step
+  // since the last tops step. settled is high once every book change and
+  // phase write seen on the ports has reached the marks and candidates.
   logic                              dirty;
+  logic                              settled;
 
   // Tops step. The command engine hands over the level read port, the best
   // price lookup and its event output with tops_start and keeps them with
-  // tops_owns until tops_done, a cycle with no request. fetch_instr drives
-  // the best price lookup in every owned cycle; fetch_read reads a level.
+  // tops_owns until tops_done, a cycle with no fetch. fetch_instr drives the
+  // best price lookup in every owned cycle; fetch_read reads a level. A step
+  // that needs no fetch (tops_fetch low) starts without tops_owns and runs
+  // beside the next command, which must not write the book while tops_hold
+  // is high, nor in the next cycle while tops_hold_next is high. go allows
+  // the events and the done cycle. tops_owed keeps the unit from reporting
+  // quiet while events wait behind a step.
   logic                              go;
   logic                              tops_start;
   logic                              tops_owns;
   logic                              tops_done;
+  logic                              tops_fetch;
+  logic                              tops_hold;
+  logic                              tops_hold_next;
+  logic                              tops_owed;
   logic                              tops_emit;
   event_t                            tops_evt;
   logic                              fetch_read;
@@ -66,10 +78,15 @@ interface hsm_implied_if;
       output cand_level,
       output cand_source,
       output dirty,
+      output settled,
       input go,
       input tops_start,
       input tops_owns,
       output tops_done,
+      output tops_fetch,
+      output tops_hold,
+      output tops_hold_next,
+      input tops_owed,
       output tops_emit,
       output tops_evt,
       output fetch_read,
@@ -88,10 +105,15 @@ interface hsm_implied_if;
       input look_valid,
       input look_level,
       input dirty,
+      input settled,
       output go,
       output tops_start,
       output tops_owns,
       input tops_done,
+      input tops_fetch,
+      input tops_hold,
+      input tops_hold_next,
+      output tops_owed,
       input tops_emit,
       input tops_evt,
       input fetch_read,
@@ -101,6 +123,7 @@ interface hsm_implied_if;
   );
 
   modport sweep(
+      input look_instr,
       output cand_instr,
       output cand_side,
       input cand_valid,

@@ -12,6 +12,8 @@ module hsm_implied_look
     parameter int SLOTS = RELATION_SLOTS,
     parameter int LINKS = 2
 ) (
+    input  logic                                clk,
+    input  logic                                rst_n,
     input  logic            [LOCAL_INSTR_W-1:0] look_instr,
     input  logic                                look_side,
     output logic                                look_valid,
@@ -71,28 +73,67 @@ module hsm_implied_look
   end
 
   // ==========================================================================
-  // Slot of each instrument
+  // Crossing lookup
   // ==========================================================================
 
   always_comb begin
-    look_valid     = 1'b0;
-    look_level     = '0;
-    cand_valid     = 1'b0;
-    cand_level     = '0;
-    cand_source[0] = '0;
-    cand_source[1] = '0;
+    look_valid = 1'b0;
+    look_level = '0;
     for (int s = 0; s < SLOTS; s++) begin
       if (slot_used[s] && (slot_local[s] == look_instr)) begin
         look_valid = look_valid | cand_valid_q[s][!look_side];
         look_level = look_level | cand_level_q[s][!look_side];
       end
-      if (slot_used[s] && (slot_local[s] == cand_instr)) begin
-        cand_valid     = cand_valid | cand_valid_q[s][!cand_side];
-        cand_level     = cand_level | cand_level_q[s][!cand_side];
-        cand_source[0] = cand_source[0] | source_a[s][cand_side];
-        cand_source[1] = cand_source[1] | source_b[s][cand_side];
+    end
+  end
+
+  // ==========================================================================
+  // Sweep candidate
+  // ==========================================================================
+
+  logic            [  SLOTS-1:0] cand_match;
+  logic            [  SLOTS-1:0] cand_match_n;
+  logic                          side_valid   [2];
+  logic            [LEVEL_W-1:0] side_level   [2];
+  implied_source_t               side_source  [2] [2];
+
+  // The slot of cand_instr is registered, so the candidate follows a new
+  // cand_instr one cycle later and cand_side at once
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      cand_match_n[s] = slot_used[s] && (slot_local[s] == cand_instr);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_match <= '0;
+    end else if (cand_match != cand_match_n) begin
+      cand_match <= cand_match_n;
+    end
+  end
+
+  // Both aggressor sides side by side, then cand_side picks one
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      side_valid[d]     = 1'b0;
+      side_level[d]     = '0;
+      side_source[d][0] = '0;
+      side_source[d][1] = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (cand_match[s]) begin
+          side_valid[d]     = side_valid[d] | cand_valid_q[s][1-d];
+          side_level[d]     = side_level[d] | cand_level_q[s][1-d];
+          side_source[d][0] = side_source[d][0] | source_a[s][d];
+          side_source[d][1] = side_source[d][1] | source_b[s][d];
+        end
       end
     end
   end
+
+  assign cand_valid     = side_valid[cand_side];
+  assign cand_level     = side_level[cand_side];
+  assign cand_source[0] = side_source[cand_side][0];
+  assign cand_source[1] = side_source[cand_side][1];
 
 endmodule

@@ -16,6 +16,9 @@ module hsm_implied_tops
     input  logic                       tops_start,
     input  logic                       tops_owns,
     output logic                       tops_done,
+    output logic                       tops_fetch,
+    output logic                       tops_hold,
+    output logic                       tops_hold_next,
     output logic                       tops_emit,
     output event_t                     tops_evt,
     output logic                       fetch_read,
@@ -68,6 +71,8 @@ module hsm_implied_tops
   tops_state_e state_next;
   logic        starting;
   logic        idle_load;
+  logic        read_over;
+  logic        owned;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -77,14 +82,29 @@ module hsm_implied_tops
     end
   end
 
-  // The first fetch and the first slot are picked in every idle cycle, so
-  // the step does work from its tops_start cycle. This relies on the command
-  // engine starting the step only once the unit has seen every book change,
-  // when marks and known flags no longer move.
-  assign starting  = (state == T_IDLE) && tops_start && tops_owns;
-  assign idle_load = (state == T_IDLE) && !starting;
-  assign stepping  = state != T_IDLE;
-  assign busy      = stepping || starting;
+  // The first fetch and the first slot are picked in every idle cycle and in
+  // every cycle after the last slot read of a step, so the step does work
+  // from its tops_start cycle, which may follow the done cycle of the step
+  // before. Once read_over is set, the slot registers hold that pick and the
+  // running step reads no more. This relies on the command engine starting
+  // the step only once the unit has seen every book change, when marks and
+  // known flags no longer move.
+  assign starting  = (state == T_IDLE) && tops_start;
+  assign idle_load = ((state == T_IDLE) && !starting) || read_over;
+  assign busy      = (state != T_IDLE) || starting;
+
+  // Only an owned step fetches, so only its cycles steer the best bus. The
+  // ownership is kept in a flop from the start, because tops_owns arrives
+  // late from the command engine.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned <= 1'b0;
+    end else if (starting && (owned != tops_owns)) begin
+      owned <= tops_owns;
+    end
+  end
+
+  assign stepping = (state != T_IDLE) && owned;
 
   // ==========================================================================
   // Source fetch
@@ -124,6 +144,8 @@ module hsm_implied_tops
           (!best_known[s][d] || (best[s][d].valid && !total_known[s][d]));
     end
   end
+
+  assign tops_fetch = |need;
 
   // The idle pool and the pool of the running step are searched side by
   // side, and tops_start only picks one result, because it arrives late
@@ -352,9 +374,36 @@ module hsm_implied_tops
   assign pick_slot  = idle_load ? rank_slot[POOL_IDLE] : rank_slot[POOL_STEP];
   assign pick_hot   = SLOTS'(pick_found) << pick_rank;
 
-  assign piping    = (state == T_PICK) || (starting && !fetch_valid);
+  assign piping    = ((state == T_PICK) && !read_over) || (starting && !fetch_valid);
   assign advance   = piping && head_valid && queue_room;
   assign pick_load = (idle_load && (pick_found || head_valid)) || advance;
+
+  // A step without tops_owns holds the book writes of the next command until
+  // its last slot is read, which may be in the cycle of the write, because a
+  // write reaches the totals and copies a cycle later. The source registers
+  // captured by then are all that the later stages use. tops_hold_next
+  // frees a write of the next cycle one cycle earlier, when at most two
+  // reads are left and the tops queue has room for both, so that neither
+  // can wait.
+  logic last_read;
+  logic last_two;
+  logic tree_any  [2*SLOTS];
+  logic tree_many [2*SLOTS];
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_one_leaf
+    assign tree_any[SLOTS+i]  = remaining[i];
+    assign tree_many[SLOTS+i] = 1'b0;
+  end
+
+  for (genvar n = 1; n < SLOTS; n++) begin : g_one_node
+    assign tree_any[n]  = tree_any[2*n] || tree_any[2*n+1];
+    assign tree_many[n] = tree_many[2*n] || tree_many[2*n+1] || (tree_any[2*n] && tree_any[2*n+1]);
+  end
+
+  assign tree_any[0] = 1'b0;
+  assign tree_many[0] = 1'b0;
+
+  assign last_read = advance && (remaining == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -544,13 +593,13 @@ module hsm_implied_tops
   assign new_first  = top_changed[SIDE_BUY] ? new_top[SIDE_BUY] : new_top[SIDE_SELL];
   assign new_count  = 2'(top_changed[SIDE_BUY]) + 2'(top_changed[SIDE_SELL]);
   assign available  = queue_count + COUNT_W'(new_count);
-  assign finishing  = (state == T_PICK) && !head_valid && !source_valid;
+  assign finishing  = (state == T_PICK) && (read_over || !head_valid) && !source_valid;
   assign in_flight  = COUNT_W'({source_valid, 1'b0}) + COUNT_W'({top_valid, 1'b0});
   assign queue_room = (queue_count + in_flight) <= COUNT_W'(QUEUE_DEPTH - 2);
 
   always_comb begin
     pop_count = 2'd0;
-    if (tops_owns && go) begin
+    if (busy && go) begin
       if (available >= COUNT_W'(2)) begin
         pop_count = 2'd2;
       end else if (finishing && (available == COUNT_W'(1))) begin
@@ -599,11 +648,32 @@ module hsm_implied_tops
   end
 
   assign tops_emit = pop_count != 2'd0;
-  assign tops_evt  = implied_top_event(pair, 1'b0);
+  assign tops_evt = implied_top_event(pair, 1'b0);
 
   // ==========================================================================
   // Step control
   // ==========================================================================
+
+  assign last_two = !read_over && head_valid && !tree_many[1] &&
+      ((queue_count + in_flight) <= COUNT_W'(QUEUE_DEPTH - 4));
+  // Both holds are high in every start cycle, when the next command cannot
+  // write yet, which keeps tops_owns off the outputs
+  assign tops_hold = starting ||
+      ((state != T_IDLE) && !owned && !((state == T_PICK) && (read_over || !head_valid || last_read)));
+  assign tops_hold_next = starting ||
+      ((state != T_IDLE) && !owned &&
+       !((state == T_PICK) && (read_over || !head_valid || last_read || last_two)));
+
+  // Set after the last slot read, or at once for a step with no slot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_over <= 1'b0;
+    end else if (read_over != ((state_next == T_PICK) && (read_over || last_read ||
+                                                           ((state == T_PICK) && !head_valid)))) begin
+      read_over <= (state_next == T_PICK) && (read_over || last_read ||
+                                              ((state == T_PICK) && !head_valid));
+    end
+  end
 
   // A fetch that reads leaves one cycle for its data to reach the totals
   // before the first head is read
@@ -617,9 +687,13 @@ module hsm_implied_tops
     end
   end
 
-  assign tops_done = (state == T_PICK) && !head_valid && !source_valid && !top_valid &&
-      (queue_count == '0);
-  assign marks_clear = tops_done;
+  // The end waits for go, so that it follows every event queued ahead of
+  // the step, and may come with the last event. An owned step clears its
+  // marks at the end, to drop the marks of its own fetches. A step beside
+  // the next command clears them at its start, because that command may
+  // mark slots again before the end.
+  assign tops_done   = finishing && (available == COUNT_W'(pop_count)) && go;
+  assign marks_clear = (owned && tops_done) || (starting && !tops_owns);
 
   always_comb begin
     state_next = state;

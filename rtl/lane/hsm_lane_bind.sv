@@ -104,7 +104,13 @@ bind hsm_lane hsm_lane_chk #(
     .tops_done(implied.tops_done),
     .book_settled(u_matcher.book_settled),
     .book_write(store.write || store.valid_set || store.valid_clear || ladder.write ||
-                ladder.bit_write || ladder.best_write)
+                ladder.bit_write || ladder.best_write),
+    .queue_count(u_matcher.queue_count),
+    .queue_push(u_matcher.queue_push),
+    .queue_pop(u_matcher.queue_pop),
+    .queue_ahead(u_matcher.ahead),
+    .queue_behind(u_matcher.behind),
+    .step_go(implied.go)
 );
 
 bind hsm_uncross hsm_uncross_chk u_uncross_chk (

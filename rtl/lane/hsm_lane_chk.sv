@@ -53,8 +53,16 @@ module hsm_lane_chk
     input logic tops_owns,
     input logic tops_done,
     input logic book_settled,
-    input logic book_write
+    input logic book_write,
+    input logic [3:0] queue_count,
+    input logic queue_push,
+    input logic queue_pop,
+    input logic [3:0] queue_ahead,
+    input logic queue_behind,
+    input logic step_go
 );
+
+  localparam int QUEUE_DEPTH = 8;
 
   a_command_held :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready |=> cmd_valid)
@@ -169,6 +177,29 @@ module hsm_lane_chk
   a_tops_alone :
   assert property (@(posedge clk) disable iff (!rst_n) tops_owns && !tops_done |-> !in_ready)
   else $error("command taken during the tops step");
+
+  // Event queue behind a tops step
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 4'(QUEUE_DEPTH))
+  else $error("event queue holds %0d entries", queue_count);
+
+  a_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_push && !queue_pop |-> queue_count < 4'(QUEUE_DEPTH))
+  else $error("event pushed into a full queue");
+
+  a_queue_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count != '0)
+  else $error("event popped from an empty queue");
+
+  a_queue_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_ahead <= queue_count)
+  else $error("%0d entries ahead of the tops step, %0d queued", queue_ahead, queue_count);
+
+  a_queue_step_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_behind && !tops_owns && (queue_ahead != '0) |-> !step_go)
+  else $error("tops step went ahead of the events queued before it");
 
   a_cancel_start :
   assert property (@(posedge clk) disable iff (!rst_n) cancel_start |-> cancel_idle || cancel_done)

@@ -34,6 +34,7 @@ module hsm_matcher
 
   logic   cmd_last;
   logic   go;
+  logic   queue_room;
   logic   emit;
   event_t emit_evt;
   logic   finish;
@@ -54,50 +55,14 @@ module hsm_matcher
   hsm_store_if uncross_store ();
   hsm_ladder_if uncross_ladder ();
 
-  assign go = out_room && store.write_room && ladder.write_room;
+  assign go = out_room && store.write_room && ladder.write_room && queue_room;
 
-  // ==========================================================================
-  // Book changes seen by the implied unit
-  // ==========================================================================
+  // The implied unit tells when it has seen every book change. The command
+  // engine asks only while it waits with the trailing stage done, when no
+  // engine writes.
+  logic book_settled;
 
-  // The implied unit reflects a change of the ladder port CAND_LATENCY
-  // cycles after it, and a level read counts from its data cycle. The book
-  // is settled for the tops step when no change came in that window. The
-  // command engine asks only while it waits with the trailing stage done,
-  // when no engine writes, so the writes of the current cycle are left out
-  // and the late write requests stay off its state logic.
-  localparam int WINDOW = CAND_LATENCY - 1;
-
-  logic              book_settled;
-  logic              book_change;
-  logic              read_seen;
-  logic [WINDOW-1:0] recent_change;
-  logic [WINDOW-1:0] recent_change_n;
-
-  assign book_change = ladder.write || ladder.best_write || read_seen || implied.phase_write;
-
-  always_comb begin
-    recent_change_n[0] = book_change;
-    for (int i = 1; i < WINDOW; i++) begin
-      recent_change_n[i] = recent_change[i-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_seen     <= 1'b0;
-      recent_change <= '0;
-    end else begin
-      if (read_seen != (ladder.read || (ladder.read_occupied && ladder.row_occupied))) begin
-        read_seen <= ladder.read || (ladder.read_occupied && ladder.row_occupied);
-      end
-      if (recent_change != recent_change_n) begin
-        recent_change <= recent_change_n;
-      end
-    end
-  end
-
-  assign book_settled = !read_seen && (recent_change == '0);
+  assign book_settled = implied.settled;
 
   // ==========================================================================
   // Trailing stage
@@ -164,26 +129,133 @@ module hsm_matcher
   assign forward_value = post.best;
 
   // ==========================================================================
+  // Event queue
+  // ==========================================================================
+
+  // While a tops step runs beside the next command, the events and ends of
+  // that command wait in the queue. ahead counts the entries queued before
+  // the step, which leave first. The step then has the hold to itself, and
+  // its end closes its message.
+  localparam int QUEUE_DEPTH = 8;
+  localparam int QUEUE_RESERVE = 5;
+  localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam int QUEUE_COUNT_W = QUEUE_W + 1;
+
+  typedef struct packed {
+    logic   evt_valid;
+    event_t evt;
+    logic   end_cmd;
+    logic   end_last;
+  } queued_t;
+
+  logic                        tops_defer;
+  logic                        behind;
+  logic    [QUEUE_COUNT_W-1:0] ahead;
+  logic                        step_turn;
+  queued_t                     queue         [QUEUE_DEPTH];
+  logic    [      QUEUE_W-1:0] queue_head;
+  logic    [      QUEUE_W-1:0] queue_tail;
+  logic    [QUEUE_COUNT_W-1:0] queue_count;
+  logic    [QUEUE_COUNT_W-1:0] queue_count_n;
+  logic                        queue_push;
+  logic                        queue_pop;
+  queued_t                     item;
+  logic                        item_valid;
+
+  logic                        end_now;
+  logic                        end_now_last;
+  logic                        new_valid;
+  event_t                      new_evt;
+
+  assign item.evt_valid = emit || sweep.emit || cancel.emit || uncross.emit ||
+      (post_valid && post_out.emit);
+  assign item.evt = emit ? emit_evt : sweep.emit ? sweep.evt : cancel.emit ? cancel.evt :
+      uncross.emit ? uncross.evt : post_out.evt;
+  assign item.end_cmd = (finish && !tops_defer) || cancel.finish || (post_valid && post.end_cmd);
+  assign item.end_last = (post_valid && post.end_cmd) ? post.last : cmd_last;
+  assign item_valid = item.evt_valid || item.end_cmd;
+
+  assign step_turn = behind && (ahead == '0);
+  assign queue_push = item_valid && ((queue_count != '0) || behind);
+  assign queue_pop = (queue_count != '0) && !step_turn && out_room;
+
+  always_ff @(posedge clk) begin
+    if (queue_push) begin
+      queue[queue_tail] <= item;
+    end
+  end
+
+  assign queue_count_n = queue_count + QUEUE_COUNT_W'(queue_push) - QUEUE_COUNT_W'(queue_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      queue_count <= '0;
+      queue_room  <= 1'b1;
+    end else begin
+      if (queue_push || queue_pop) begin
+        queue_head  <= queue_head + QUEUE_W'(queue_pop);
+        queue_tail  <= queue_tail + QUEUE_W'(queue_push);
+        queue_count <= queue_count_n;
+      end
+      if (queue_room != (queue_count_n <= QUEUE_COUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE))) begin
+        queue_room <= queue_count_n <= QUEUE_COUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
+      end
+    end
+  end
+
+  // Step beside the next command, from its request to its end
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      behind <= 1'b0;
+      ahead  <= '0;
+    end else begin
+      if (tops_defer || (behind && implied.tops_done)) begin
+        behind <= tops_defer;
+      end
+      if (tops_defer) begin
+        ahead <= queue_count_n;
+      end else if (queue_pop && (ahead != '0)) begin
+        ahead <= ahead - QUEUE_COUNT_W'(1);
+      end
+    end
+  end
+
+  assign implied.go        = implied.tops_owns ? go : (step_turn && out_room);
+  assign implied.tops_owed = (queue_count != '0) || behind;
+
+  // What reaches the hold: the step in its turn, else the queue head, else
+  // the engines when nothing is queued
+  always_comb begin
+    if (step_turn) begin
+      new_valid    = implied.tops_emit;
+      new_evt      = implied.tops_evt;
+      end_now      = implied.tops_done;
+      end_now_last = 1'b1;
+    end else if (queue_count != '0) begin
+      new_valid    = queue_pop && queue[queue_head].evt_valid;
+      new_evt      = queue[queue_head].evt;
+      end_now      = queue_pop && queue[queue_head].end_cmd;
+      end_now_last = queue[queue_head].end_last;
+    end else begin
+      new_valid    = item.evt_valid && !behind;
+      new_evt      = item.evt;
+      end_now      = item.end_cmd && !behind;
+      end_now_last = item.end_last;
+    end
+  end
+
+  // ==========================================================================
   // Event hold
   // ==========================================================================
 
   // Each event waits in the hold register until the next one arrives or the
   // command ends, so the last event of a message can be marked.
-  logic   end_now;
-  logic   end_now_last;
   logic   end_pending;
   logic   end_last;
   logic   hold_valid;
   event_t hold_evt;
-  logic   new_valid;
-  event_t new_evt;
-
-  assign new_valid = emit || sweep.emit || cancel.emit || uncross.emit ||
-      (post_valid && post_out.emit);
-  assign new_evt = emit ? emit_evt : sweep.emit ? sweep.evt : cancel.emit ? cancel.evt :
-      uncross.emit ? uncross.evt : post_out.evt;
-  assign end_now = finish || cancel.finish || (post_valid && post.end_cmd);
-  assign end_now_last = (post_valid && post.end_cmd) ? post.last : cmd_last;
 
   always_comb begin
     out_push = 1'b0;
@@ -242,6 +314,8 @@ module hsm_matcher
       .go          (go),
       .post_valid  (post_valid),
       .book_settled(book_settled),
+      .tops_behind (behind && !implied.tops_done),
+      .tops_defer  (tops_defer),
       .cmd_last    (cmd_last),
       .emit        (emit),
       .emit_evt    (emit_evt),

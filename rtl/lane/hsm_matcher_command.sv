@@ -16,6 +16,8 @@ module hsm_matcher_command
     input  logic                  go,
     input  logic                  post_valid,
     input  logic                  book_settled,
+    input  logic                  tops_behind,
+    output logic                  tops_defer,
     output logic                  cmd_last,
     output logic                  emit,
     output event_t                emit_evt,
@@ -94,8 +96,12 @@ module hsm_matcher_command
   logic sweep_start;
   logic rest_load;
   level_t lv;
+  level_t lv_held;
+  logic lv_kept;
 
-  assign lv = own_ladder.read_entry;
+  // The level read data is valid only in the cycle after the read, so an
+  // append held behind a tops step keeps it
+  assign lv = lv_kept ? lv_held : own_ladder.read_entry;
 
   // Rest values, loaded in every decision cycle
   assign rest_load = go && (state inside {S_ADD_DECIDE, S_REMAINDER});
@@ -156,8 +162,16 @@ module hsm_matcher_command
   // Engine hand-off
   // ==========================================================================
 
+  // Book writes of a command that runs beside a tops step
+  logic hold;
+  logic hold_next;
+  logic take_ok;
+
+  assign hold              = implied.tops_hold;
+  assign hold_next         = implied.tops_hold_next;
+
   assign cancel.cmd        = cmd;
-  assign cancel.go         = go;
+  assign cancel.go         = go && !hold_next;
   assign cancel.post_valid = post_valid;
 
   assign uncross.cmd       = cmd;
@@ -169,8 +183,11 @@ module hsm_matcher_command
 
   // A message that may have moved a best level of an instrument in a
   // relation ends with the tops step, once the trailing stage has written
-  // and the implied unit has seen every change. The next command waits for
-  // the end of the step, so the tops read the book as the message left it.
+  // and the implied unit has seen every change. A step that fetches owns the
+  // book ports and the next command waits for its end. Any other step runs
+  // beside the next command, whose book writes wait on tops_hold until the
+  // step has read its sources, so the tops read the book as the message
+  // left it. Its events wait in the event queue until the step has ended.
   logic touched, touched_n;
   logic touch;
   logic tops_due;
@@ -195,7 +212,6 @@ module hsm_matcher_command
   assign implied.look_side = looking ? cmd.side : cancel.look_side;
   assign cancel.look_valid = implied.look_valid;
   assign cancel.look_level = implied.look_level;
-  assign implied.go = go;
   assign implied.tops_start = tops_start;
   assign implied.tops_owns = tops_owns;
   assign implied.phase_instr = cmd.local_instr;
@@ -216,6 +232,7 @@ module hsm_matcher_command
     finish = 1'b0;
     ending = 1'b0;
     touch = 1'b0;
+    tops_defer = 1'b0;
     in_ready = 1'b0;
     sweep_start = 1'b0;
     cancel.start_order = 1'b0;
@@ -294,7 +311,7 @@ module hsm_matcher_command
       // leaves the read unused. The occupancy bit is applied in the ladder,
       // beside the bank enables, because it arrives late.
       S_ADD_DECIDE: begin
-        if (go) begin
+        if (go && !(crosses && hold)) begin
           if (crosses) begin
             own_ladder.read = real_cross && (agg_tif != TIF_FOK) && !(!replace_mode && agg_post_only);
             own_ladder.read_side = !agg_side;
@@ -342,7 +359,7 @@ module hsm_matcher_command
       // ladder result. An occupied level sets it again with the record in
       // the next cycle, and no flag read comes in between.
       S_REST: begin
-        if (go) begin
+        if (go && !hold) begin
           own_ladder.read_occupied = 1'b1;
           own_store.valid_set      = 1'b1;
           if (own_ladder.row_occupied) begin
@@ -363,9 +380,9 @@ module hsm_matcher_command
 
       // Append behind the old tail, whose link and level the trailing stage writes
       S_REST_DATA: begin
-        own_store.write = 1'b1;
-        own_store.valid_set = 1'b1;
-        post_load = 1'b1;
+        own_store.write = !hold_next;
+        own_store.valid_set = !hold_next;
+        post_load = !hold_next;
         post_n.rec_write = 1'b1;
         post_n.rec_slot = lv.tail;
         post_n.rec_mask = SLICE_NEXT;
@@ -388,7 +405,9 @@ module hsm_matcher_command
         post_n.evt = level_event(agg_side, instrument, base, '0);
         post_n.end_cmd = 1'b1;
         post_n.last = cmd.last && !tops_due;
-        state_n = defer ? S_TOPS_WAIT : S_IDLE;
+        if (!hold_next) begin
+          state_n = defer ? S_TOPS_WAIT : S_IDLE;
+        end
       end
 
       // Sweep engine owns the book ports until it is done, and the aggressor
@@ -477,7 +496,7 @@ module hsm_matcher_command
 
       // Only instruments in a relation are sent a phase command
       S_END_ONLY: begin
-        if (!post_valid) begin
+        if (!post_valid && !hold) begin
           implied.phase_write = cmd.op == CMD_PHASE;
           touch               = cmd.op == CMD_PHASE;
           ending              = 1'b1;
@@ -488,12 +507,19 @@ module hsm_matcher_command
       // Tops step
       // ----------------------------------------------------------------------
 
+      // Decided once the implied unit has seen the trailing stage. A step
+      // waits for the one before it to end.
       S_TOPS_WAIT: begin
         if (!post_valid && book_settled) begin
-          if (implied.dirty) begin
-            state_n = S_TOPS;
-          end else begin
+          if (!implied.dirty) begin
             finish = 1'b1;
+          end else if (!tops_behind) begin
+            if (implied.tops_fetch) begin
+              state_n = S_TOPS;
+            end else begin
+              tops_defer = 1'b1;
+              finish     = 1'b1;
+            end
           end
         end
       end
@@ -526,11 +552,14 @@ module hsm_matcher_command
 
     touched_n = (finish && cmd.last) ? 1'b0 : (touched || touch);
 
-    // Next command is taken as soon as the state machine is free
+    // Next command is taken as soon as the state machine is free. Only adds,
+    // cancels and replaces, whose writes wait on hold, are taken while a
+    // step is about to read or still reads.
     if (finish) begin
       state_n = S_IDLE;
     end
-    if ((state_n == S_IDLE) && in_valid) begin
+    take_ok = !(hold || tops_defer) || (in_cmd.op inside {CMD_ADD, CMD_CANCEL, CMD_REPLACE});
+    if ((state_n == S_IDLE) && in_valid && take_ok) begin
       in_ready = 1'b1;
       case (in_cmd.op)
         CMD_ADD: state_n = S_ADD_LOOK;
@@ -588,8 +617,8 @@ module hsm_matcher_command
       if (tops_owns != (state_n == S_TOPS)) begin
         tops_owns <= state_n == S_TOPS;
       end
-      if (tops_start != ((state_n == S_TOPS) && (state != S_TOPS))) begin
-        tops_start <= (state_n == S_TOPS) && (state != S_TOPS);
+      if (tops_start != (tops_defer || ((state_n == S_TOPS) && (state != S_TOPS)))) begin
+        tops_start <= tops_defer || ((state_n == S_TOPS) && (state != S_TOPS));
       end
       if (touched != touched_n) begin
         touched <= touched_n;
@@ -614,6 +643,20 @@ module hsm_matcher_command
   always_ff @(posedge clk) begin
     if (in_ready) begin
       cmd <= in_cmd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lv_kept <= 1'b0;
+    end else if (lv_kept != ((state == S_REST_DATA) && hold_next)) begin
+      lv_kept <= (state == S_REST_DATA) && hold_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state == S_REST_DATA) && hold_next && !lv_kept) begin
+      lv_held <= own_ladder.read_entry;
     end
   end
 

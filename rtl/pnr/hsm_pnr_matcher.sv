@@ -117,10 +117,15 @@ module hsm_pnr_matcher
     input  logic            [       LEVEL_W-1:0] implied_cand_level,
     input  implied_source_t [               1:0] implied_cand_source,
     input  logic                                 implied_dirty,
+    input  logic                                 implied_settled,
     output logic                                 implied_go,
     output logic                                 implied_tops_start,
     output logic                                 implied_tops_owns,
     input  logic                                 implied_tops_done,
+    input  logic                                 implied_tops_fetch,
+    input  logic                                 implied_tops_hold,
+    input  logic                                 implied_tops_hold_next,
+    output logic                                 implied_tops_owed,
     input  logic                                 implied_tops_emit,
     input  event_t                               implied_tops_evt,
     input  logic                                 implied_fetch_read,
@@ -219,10 +224,15 @@ module hsm_pnr_matcher
   assign implied.cand_valid      = implied_cand_valid;
   assign implied.cand_level      = implied_cand_level;
   assign implied.dirty           = implied_dirty;
+  assign implied.settled         = implied_settled;
   assign implied_go              = implied.go;
   assign implied_tops_start      = implied.tops_start;
   assign implied_tops_owns       = implied.tops_owns;
   assign implied.tops_done       = implied_tops_done;
+  assign implied.tops_fetch      = implied_tops_fetch;
+  assign implied.tops_hold       = implied_tops_hold;
+  assign implied.tops_hold_next  = implied_tops_hold_next;
+  assign implied_tops_owed       = implied.tops_owed;
   assign implied.tops_emit       = implied_tops_emit;
   assign implied.tops_evt        = implied_tops_evt;
   assign implied.fetch_read      = implied_fetch_read;

@@ -21,8 +21,8 @@ module tb_implied
   localparam int START_AFTER_READ = CAND_LATENCY + 2;
 
   // Step budgets of the strip case at full go
-  localparam int STEP_BUDGET = 8;
-  localparam int STEP_BUDGET_FETCH = 10;
+  localparam int STEP_BUDGET = 6;
+  localparam int STEP_BUDGET_FETCH = 8;
 
   logic          clk = 1'b0;
   logic          rst_n = 1'b0;
@@ -616,13 +616,16 @@ module tb_implied
   // ==========================================================================
 
   // Called two cycles after the last book change
+  // The sweep candidate follows cand_instr one clock later and cand_side at
+  // once, so each instrument is shown for a cycle before its sides are read
   task automatic check_candidates();
     for (int i = 0; i < INSTRUMENTS; i++) begin
+      port.cand_instr = LOCAL_INSTR_W'(i);
+      tick();
       for (int a = 0; a < 2; a++) begin
         candidate_t expected = candidate(i, 1'(a));
         port.look_instr = LOCAL_INSTR_W'(i);
         port.look_side  = 1'(a);
-        port.cand_instr = LOCAL_INSTR_W'(i);
         port.cand_side  = 1'(a);
         #1;
         probe_count++;
@@ -732,10 +735,34 @@ module tb_implied
     return p.two ? {top_text(p.first), " and ", top_text(p.second)} : top_text(p.first);
   endfunction
 
+  // A step without a fetch may run without tops_owns, as beside the next
+  // command. In the random stream such a step may then see one level write,
+  // once tops_hold is low, which must leave its tops as the book was at its
+  // start and mark the change for the next step.
+  bit disturb_enable = 1'b0;
+  int disturbed_steps = 0;
+
+  function automatic bit disturb_pick(output int instr, output bit side);
+    int picks[$];
+    int pick;
+    for (int i = 0; i < INSTRUMENTS; i++) begin
+      for (int d = 0; d < 2; d++) begin
+        if (holds_slot(i) && model_best[i][d].valid) picks.push_back(2 * i + d);
+      end
+    end
+    if (picks.size() == 0) return 1'b0;
+    pick  = picks[$urandom_range(picks.size()-1)];
+    instr = pick / 2;
+    side  = 1'(pick % 2);
+    return 1'b1;
+  endfunction
+
   task automatic run_tops(int go_percent);
     int     cycles = 0;
     bit     done = 1'b0;
     int     index = 0;
+    bit     beside;
+    bit     disturbed = 1'b0;
     cycle_t c;
     while (cycle_now - last_write_at < START_AFTER_WRITE ||
            cycle_now - last_read_at < START_AFTER_READ) begin
@@ -755,7 +782,8 @@ module tb_implied
             expected_tops[t].quantity
         );
     seen_events.delete();
-    port.tops_owns  = 1'b1;
+    beside          = !port.tops_fetch && $urandom_range(1);
+    port.tops_owns  = !beside;
     port.tops_start = 1'b1;
     while (!done) begin
       idle_book();
@@ -782,8 +810,32 @@ module tb_implied
         if (!port.go) fail("implied top emitted without go");
         seen_events.push_back(port.tops_evt);
       end
+      if (beside && port.fetch_read) fail("fetch by a step without the book ports");
+      if (!beside && cycles > 0 && (port.tops_hold || port.tops_hold_next)) begin
+        fail("owned step holds the book");
+      end
       done = port.tops_done;
-      if (done && (port.tops_emit || port.fetch_read)) fail("tops done in a cycle with a request");
+      if (disturb_enable && beside && !disturbed && !done && !port.tops_hold &&
+          !port.fetch_read && $urandom_range(
+              1
+          )) begin
+        int instr;
+        bit side;
+        if (disturb_pick(instr, side)) begin
+          int level = model_best[instr][side].level;
+          snapshot();
+          level_total[instr][side][level] += $urandom_range(5, 1);
+          book.write               = 1'b1;
+          book.write_instr         = LOCAL_INSTR_W'(instr);
+          book.write_side          = side;
+          book.write_level         = LEVEL_W'(level);
+          book.write_entry.visible = TOTAL_W'(level_total[instr][side][level]);
+          last_write_at            = cycle_now;
+          disturbed                = 1'b1;
+          disturbed_steps++;
+        end
+      end
+      if (done && port.fetch_read) fail("tops done in a cycle with a fetch");
       finish_cycle(
           port.fetch_read,
           port.fetch_read ? level_total[port.fetch_instr][port.fetch_side][port.fetch_level] : 0);
@@ -836,11 +888,15 @@ module tb_implied
     tops_seen += expected_tops.size();
     expect_dirty = 1'b0;
     fetch_due = 1'b0;
+    if (disturbed) begin
+      note_changes();
+      idle_cycles(CAND_LATENCY);
+    end
 
     c = no_cycle();
     drive(c);
-    if (port.dirty !== 1'b0) fail("dirty after the tops step");
-    if (quiet !== 1'b1) fail("not quiet after the tops step");
+    if (port.dirty !== expect_dirty) fail("dirty after the tops step");
+    if (!expect_dirty && (quiet !== 1'b1)) fail("not quiet after the tops step");
   endtask
 
   // Hand-computed tops of the last step, as instrument, side, exists, level, quantity
@@ -885,6 +941,7 @@ module tb_implied
     port.look_side  = aggressor_side;
     port.cand_instr = LOCAL_INSTR_W'(instr);
     port.cand_side  = aggressor_side;
+    tick();
     #1;
     if (port.look_valid !== valid || (valid && port.look_level !== LEVEL_W'(level))) begin
       fail($sformatf(
@@ -936,6 +993,7 @@ module tb_implied
     port.go = 1'b1;
     port.tops_start = 1'b0;
     port.tops_owns = 1'b0;
+    port.tops_owed = 1'b0;
     idle_book();
     book.read_entry = garbage_level();
     relations.delete();
@@ -1561,6 +1619,7 @@ module tb_implied
 
   task automatic random_stream(int count);
     random_setup();
+    disturb_enable = 1'b1;
     for (int n = 0; n < count; n++) begin
       int choice = $urandom_range(99);
       int i = $urandom_range(INSTRUMENTS - 1);
@@ -1635,6 +1694,7 @@ module tb_implied
     $display("implied %s: longest tops step %0d cycles", test, longest_step);
     $display("implied %s: %0d tops steps, %0d tops, %0d fetch reads, %0d ties, %0d summed", test,
              tops_steps, tops_seen, fetch_total, tie_seen, sum_seen);
+    $display("implied %s: %0d steps with a level write beside them", test, disturbed_steps);
     if (tops_seen == 0 || cand_seen == 0) fail("nothing checked");
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED: %0d errors", errors);
