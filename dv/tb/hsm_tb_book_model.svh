@@ -2,6 +2,27 @@
 // hsm_tb_book_model.svh : router, lanes and output merger reference model
 // ============================================================================
 
+// Causes of implied top updates and price ties of a sweep, for coverage
+typedef enum int {
+  TOP_MESSAGE     = 0,
+  TOP_BARRIER     = 1,
+  TOP_MASS_CANCEL = 2,
+  TOP_KILL        = 3
+} top_cause_e;
+
+typedef enum int {
+  TIE_REAL_IMPLIED = 0,
+  TIE_TWO_IMPLIED  = 1
+} implied_tie_e;
+
+// Source level of an implied run that still holds orders
+typedef struct {
+  int instrument;
+  bit side;
+  int level;
+  int order_key;
+} source_level_t;
+
 class hsm_tb_order;
   int lane;
   int slot;
@@ -65,6 +86,9 @@ class hsm_tb_book_model;
   // Best level of each book side, dropped on every change of that side
   int best_cache[int];
 
+  // Kept source levels of the implied run in work, in publishing order
+  source_level_t run_levels[$];
+
   report_t reports[$];
   md_t updates[$];
   longint report_seq;
@@ -118,6 +142,7 @@ class hsm_tb_book_model;
     implied_fill_count = 0;
     implied_top_beats = 0;
     best_cache.delete();
+    run_levels.delete();
     for (int i = 0; i < INSTRUMENTS; i++) begin
       phase[i] = config_.instr_phase[i];
       reference[i] = config_.instr_ref[i];
@@ -313,7 +338,7 @@ class hsm_tb_book_model;
   endfunction
 
   // Tops of one lane that differ from the last published, two to a beat
-  function void publish_tops(int lane);
+  function void publish_tops(int lane, int cause = TOP_MESSAGE);
     implied_top_t changed[$];
     if (lane < 0 || lane >= MAX_LANES) return;
     for (int m = 0; m < relation_members[lane].size(); m++) begin
@@ -336,6 +361,7 @@ class hsm_tb_book_model;
       emit_implied_tops(pair);
       implied_top_beats++;
     end
+    if (coverage != null && changed.size() > 0) coverage.sample_top_cause(cause);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -581,10 +607,14 @@ class hsm_tb_book_model;
                    !(order.side ? implied_level < order.level : implied_level > order.level);
       if (!real_ok && !implied_ok) break;
       if (implied_ok && (!real_ok || (opposite ? implied_level < level : implied_level > level))) begin
+        if (coverage != null && relations_at(order.instrument, opposite, implied_level) > 1)
+          coverage.sample_implied_tie(TIE_TWO_IMPLIED);
         stopped = implied_step(order, stp, spread, implied_level);
         continue;
       end
+      if (coverage != null && implied_ok && implied_level == level) coverage.sample_implied_tie(TIE_REAL_IMPLIED);
 
+      end_implied_run();
       key = book_key(order.instrument, opposite, level);
       last_levels_swept++;
       while (order.open > 0 && book[key].size() > 0) begin
@@ -624,6 +654,7 @@ class hsm_tb_book_model;
       if (taken) publish_level(order.instrument, opposite, level);
       if (!taken) break;
     end
+    end_implied_run();
     if (coverage != null)
       foreach (stp_steps[i])
         coverage.sample_stp(stp, stp_steps[i] == 0 ? STP_FIRST_LEVEL :
@@ -667,8 +698,14 @@ class hsm_tb_book_model;
     if (same_a || same_b) begin
       if (coverage != null) coverage.sample_implied_stp(stp, same_a, same_b);
       if (stp == STP_AGGRESSOR) return 1;
-      if (same_a) cancel_resting(head_a, C_STP_RESTING, '0);
-      if (same_b) cancel_resting(head_b, C_STP_RESTING, '0);
+      if (same_a) begin
+        cancel_resting(head_a, C_STP_RESTING, '0, 0);
+        settle_source(spread, 0, instrument_a, side_a, level_a);
+      end
+      if (same_b) begin
+        cancel_resting(head_b, C_STP_RESTING, '0, 0);
+        settle_source(spread, 1, instrument_b, side_b, level_b);
+      end
       return stp == STP_BOTH;
     end
 
@@ -701,9 +738,49 @@ class hsm_tb_book_model;
     touch(head_b);
     settle_fill(head_a);
     settle_fill(head_b);
-    publish_level(instrument_a, side_a, level_a);
-    publish_level(instrument_b, side_b, level_b);
+    settle_source(spread, 0, instrument_a, side_a, level_a);
+    settle_source(spread, 1, instrument_b, side_b, level_b);
     return 0;
+  endfunction
+
+  // A source level that a fill or cancel emptied is published at once. One
+  // that still holds orders waits for the end of the run, placed by spread
+  // number and then source.
+  function void settle_source(int spread, int source, int instrument, bit side, int level);
+    source_level_t entry;
+    int place;
+    if (!level_occupied(instrument, side, level)) begin
+      publish_level(instrument, side, level);
+      return;
+    end
+    foreach (run_levels[i])
+      if (run_levels[i].instrument == instrument && run_levels[i].side == side && run_levels[i].level == level) return;
+    entry.instrument = instrument;
+    entry.side       = side;
+    entry.level      = level;
+    entry.order_key  = spread * 2 + source;
+    place = run_levels.size();
+    while (place > 0 && run_levels[place-1].order_key > entry.order_key) place--;
+    run_levels.insert(place, entry);
+  endfunction
+
+  // A level emptied later in the run has had its update already
+  function void end_implied_run();
+    foreach (run_levels[i])
+      if (level_occupied(run_levels[i].instrument, run_levels[i].side, run_levels[i].level))
+        publish_level(run_levels[i].instrument, run_levels[i].side, run_levels[i].level);
+    run_levels.delete();
+  endfunction
+
+  // Active relations of target whose implied price on side is level
+  function int relations_at(int target, bit side, int level);
+    int count = 0;
+    for (int r = 0; r < relations[target].size(); r++) begin
+      int candidate, level_a, level_b;
+      if (!relation_active(relations[target][r])) continue;
+      if (implied_price(relations[target][r], target, side, candidate, level_a, level_b) && candidate == level) count++;
+    end
+    return count;
   endfunction
 
   // Place of an instrument in a relation: 0 spread, 1 front, 2 back
@@ -1190,7 +1267,7 @@ class hsm_tb_book_model;
         for (int lane = 0; lane < config_.num_lanes; lane++)
           if (lane_ok(lane)) begin
             lane_mass(lane, msg.scope, int'(msg.order_id[11:0]), C_MASS);
-            publish_tops(lane);
+            publish_tops(lane, TOP_MASS_CANCEL);
           end
       end
 
@@ -1228,7 +1305,7 @@ class hsm_tb_book_model;
                   touched_instruments.push_back(opened[i]);
                   uncross(opened[i]);
                 end
-                publish_tops(lane);
+                publish_tops(lane, TOP_BARRIER);
               end
           end
           ACTION_REFERENCE: begin
@@ -1239,7 +1316,7 @@ class hsm_tb_book_model;
             for (int lane = 0; lane < config_.num_lanes; lane++)
               if (lane_ok(lane)) begin
                 lane_mass(lane, 0, int'(msg.order_id[11:0]), C_KILL);
-                publish_tops(lane);
+                publish_tops(lane, TOP_KILL);
               end
           end
           default: ;

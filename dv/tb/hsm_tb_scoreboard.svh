@@ -129,6 +129,9 @@ class hsm_tb_coverage;
   int implied_stp_heads;
   bit top_two;
   bit top_exists;
+  int implied_tie;
+  int top_cause;
+  int table_status;
 
   covergroup message_cg;
     kind_cp: coverpoint message_kind {
@@ -348,7 +351,39 @@ class hsm_tb_coverage;
     }
   endgroup
 
+  covergroup implied_tie_cg;
+    tie_cp: coverpoint implied_tie {
+      bins real_first = {TIE_REAL_IMPLIED};
+      bins lower_spread = {TIE_TWO_IMPLIED};
+    }
+  endgroup
+
+  covergroup top_cause_cg;
+    cause_cp: coverpoint top_cause {
+      bins message = {TOP_MESSAGE};
+      bins barrier = {TOP_BARRIER};
+      bins mass_cancel = {TOP_MASS_CANCEL};
+      bins kill = {TOP_KILL};
+    }
+  endgroup
+
+  // SLOTS needs a lane of more than 64 instruments, which only the
+  // full-size build has, and make coverage leaves that build out
+  covergroup table_refusal_cg;
+    status_cp: coverpoint table_status {
+      bins running = {TBL_RUNNING};
+      bins legs = {TBL_LEGS};
+      bins leg_full = {TBL_LEG_FULL};
+      bins same_legs = {TBL_SAME_LEGS};
+      bins locked = {TBL_LOCKED};
+      bins open = {TBL_OPEN};
+    }
+  endgroup
+
   function new();
+    implied_tie_cg = new();
+    top_cause_cg = new();
+    table_refusal_cg = new();
     implied_fill_cg = new();
     implied_stp_cg = new();
     implied_top_cg = new();
@@ -415,6 +450,21 @@ class hsm_tb_coverage;
     implied_stp_mode = mode;
     implied_stp_heads = int'(source_a) + 2 * int'(source_b);
     implied_stp_cg.sample();
+  endfunction
+
+  function void sample_implied_tie(int tie);
+    implied_tie = tie;
+    implied_tie_cg.sample();
+  endfunction
+
+  function void sample_top_cause(int cause);
+    top_cause = cause;
+    top_cause_cg.sample();
+  endfunction
+
+  function void sample_table_refusal(int status);
+    table_status = status;
+    table_refusal_cg.sample();
   endfunction
 
   function void sample_fills(int fill_count, int level_count);

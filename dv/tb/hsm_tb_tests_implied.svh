@@ -121,6 +121,7 @@ class hsm_tb_tests_implied extends hsm_tb_tests_idle;
     int status;
     bit error;
     env.write_entry(instrument, value, status, error);
+    if (code != TBL_OK && status == code) env.coverage.sample_table_refusal(code);
     expect_true(status == code && error == (code != TBL_OK),
                 $sformatf("%s: instrument %0d INSTR_STATUS %0d PSLVERR %0b, expected %0d", what, instrument, status,
                           error, code));
@@ -435,6 +436,74 @@ class hsm_tb_tests_implied extends hsm_tb_tests_idle;
     return count;
   endfunction
 
+  // Trades and level updates of one message, in order, against a list
+  // worked out by hand. Implied top beats are left out.
+  typedef struct {
+    int     kind;
+    int     instrument;
+    bit     side;
+    int     price;
+    longint quantity;
+    bit     implied;
+  } md_want_t;
+
+  function md_want_t md_item(int kind, int instrument, bit side, int price, longint quantity, bit implied);
+    md_want_t value;
+    value.kind       = kind;
+    value.instrument = instrument;
+    value.side       = side;
+    value.price      = price;
+    value.quantity   = quantity;
+    value.implied    = implied;
+    return value;
+  endfunction
+
+  function void md_level(ref md_want_t list[$], input int instrument, bit side, int price, longint total);
+    list.push_back(md_item(MD_LEVEL, instrument, side, price, total, 0));
+  endfunction
+
+  function void md_trade(ref md_want_t list[$], input int instrument, bit side, int price, longint quantity);
+    list.push_back(md_item(MD_TRADE, instrument, side, price, quantity, 0));
+  endfunction
+
+  // Three trades of one implied fill. A source trades on the side opposite
+  // its own order.
+  function void md_implied(ref md_want_t list[$], input int quantity, int instrument, bit side, int price,
+                           int first_instrument, bit first_side, int first_price, int second_instrument,
+                           bit second_side, int second_price);
+    list.push_back(md_item(MD_TRADE, instrument, side, price, quantity, 1));
+    list.push_back(md_item(MD_TRADE, first_instrument, !first_side, first_price, quantity, 1));
+    list.push_back(md_item(MD_TRADE, second_instrument, !second_side, second_price, quantity, 1));
+  endfunction
+
+  function string md_want_text(md_want_t value);
+    return $sformatf("%s %0d/%s %0d x %0d", value.kind == MD_LEVEL ? "level" :
+                     value.implied ? "implied trade" : value.kind == MD_TRADE ? "trade" : "other", value.instrument,
+                     value.side ? "ask" : "bid", value.price, value.quantity);
+  endfunction
+
+  function void expect_md(logic [63:0] seq, md_want_t wanted[$], string what);
+    logic [255:0] updates[$];
+    md_want_t here[$];
+    string seen_text = "", wanted_text = "";
+    bit same;
+    view_updates(updates);
+    foreach (updates[i]) begin
+      md_t update = updates[i];
+      if (update.global_seq != seq || int'(update.kind) == MD_IMPLIED) continue;
+      here.push_back(md_item(int'(update.kind), int'(update.instrument), update.side, int'($signed(update.price)),
+                             longint'(update.quantity), update.implied));
+    end
+    same = here.size() == wanted.size();
+    foreach (here[i]) seen_text = {seen_text, "\n    ", md_want_text(here[i])};
+    foreach (wanted[i]) begin
+      wanted_text = {wanted_text, "\n    ", md_want_text(wanted[i])};
+      if (i < here.size() && here[i] != wanted[i]) same = 0;
+    end
+    check(seq != '1 && same, $sformatf("%s: market data at seq %0d:%s\n  expected:%s", what, seq, seen_text,
+                                       wanted_text));
+  endfunction
+
   // ==========================================================================
   // Implied in and out
   // ==========================================================================
@@ -644,6 +713,311 @@ class hsm_tb_tests_implied extends hsm_tb_tests_idle;
       check(order.size() == 2 && order[0] == spread(6) && order[1] == back(6),
             $sformatf("both heads cancelled, first source first: %p", order));
     end
+  endtask
+
+  // ==========================================================================
+  // Level updates of source levels
+  // ==========================================================================
+
+  // The taker buys F on the implied ask S ask + K ask. The first source (S)
+  // has the higher instrument number, so source order and instrument order
+  // differ. A kept source level is published once, at the end of its run.
+  task implied_source_levels();
+    logic [47:0] several, at_real, limit, ioc, both;
+    md_want_t wanted[5][$];
+    relation_tables(5);
+    start_relations();
+
+    // Three fills at one pair of levels
+    void'(place(MAKER_A, spread(0), SELL, 3, 4));
+    void'(place(MAKER_C, spread(0), SELL, 3, 6));
+    void'(place(MAKER_B, back(0), SELL, 1100, 3));
+    void'(place(OTHER, back(0), SELL, 1100, 20));
+    several = place(TAKER, front(0), BUY, 1103, 9);
+    want_implied(TAKER, front(0), BUY, 3, 1103, 6, MAKER_A, spread(0), SELL, 3, 1, MAKER_B, back(0), SELL, 1100, 0);
+    want_implied(TAKER, front(0), BUY, 1, 1103, 5, MAKER_A, spread(0), SELL, 3, 0, OTHER, back(0), SELL, 1100, 19);
+    want_implied(TAKER, front(0), BUY, 5, 1103, 0, MAKER_C, spread(0), SELL, 3, 1, OTHER, back(0), SELL, 1100, 14);
+    md_implied(wanted[0], 3, front(0), BUY, 1103, spread(0), SELL, 3, back(0), SELL, 1100);
+    md_implied(wanted[0], 1, front(0), BUY, 1103, spread(0), SELL, 3, back(0), SELL, 1100);
+    md_implied(wanted[0], 5, front(0), BUY, 1103, spread(0), SELL, 3, back(0), SELL, 1100);
+    md_level(wanted[0], spread(0), SELL, 3, 1);
+    md_level(wanted[0], back(0), SELL, 1100, 14);
+
+    // S empties mid-run, and the implied ask of 1,104 then ties the real
+    // ask, so the run ends there. A second run follows the real level.
+    void'(place(MAKER_A, spread(1), SELL, 3, 5));
+    void'(place(MAKER_A, spread(1), SELL, 4, 10));
+    void'(place(MAKER_B, back(1), SELL, 1100, 4));
+    void'(place(OTHER, back(1), SELL, 1100, 30));
+    void'(place(MAKER_C, front(1), SELL, 1104, 6));
+    at_real = place(TAKER, front(1), BUY, 1104, 20);
+    want_implied(TAKER, front(1), BUY, 4, 1103, 16, MAKER_A, spread(1), SELL, 3, 1, MAKER_B, back(1), SELL, 1100, 0);
+    want_implied(TAKER, front(1), BUY, 1, 1103, 15, MAKER_A, spread(1), SELL, 3, 0, OTHER, back(1), SELL, 1100, 29);
+    want_implied(TAKER, front(1), BUY, 9, 1104, 0, MAKER_A, spread(1), SELL, 4, 1, OTHER, back(1), SELL, 1100, 20);
+    md_implied(wanted[1], 4, front(1), BUY, 1103, spread(1), SELL, 3, back(1), SELL, 1100);
+    md_implied(wanted[1], 1, front(1), BUY, 1103, spread(1), SELL, 3, back(1), SELL, 1100);
+    md_level(wanted[1], spread(1), SELL, 3, 0);
+    md_level(wanted[1], back(1), SELL, 1100, 29);
+    md_trade(wanted[1], front(1), BUY, 1104, 6);
+    md_level(wanted[1], front(1), SELL, 1104, 0);
+    md_implied(wanted[1], 9, front(1), BUY, 1104, spread(1), SELL, 4, back(1), SELL, 1100);
+    md_level(wanted[1], spread(1), SELL, 4, 1);
+    md_level(wanted[1], back(1), SELL, 1100, 20);
+
+    // K empties, the next implied ask of 1,105 lies beyond the limit, and
+    // S's update goes ahead of the resting remainder
+    void'(place(MAKER_A, spread(2), SELL, 3, 10));
+    void'(place(MAKER_B, back(2), SELL, 1100, 4));
+    void'(place(OTHER, back(2), SELL, 1102, 10));
+    limit = place(TAKER, front(2), BUY, 1104, 10);
+    want_implied(TAKER, front(2), BUY, 4, 1103, 6, MAKER_A, spread(2), SELL, 3, 6, MAKER_B, back(2), SELL, 1100, 0);
+    md_implied(wanted[2], 4, front(2), BUY, 1103, spread(2), SELL, 3, back(2), SELL, 1100);
+    md_level(wanted[2], back(2), SELL, 1100, 0);
+    md_level(wanted[2], spread(2), SELL, 3, 6);
+    md_level(wanted[2], front(2), BUY, 1104, 6);
+
+    // IOC whose remainder of 12 is cancelled after S empties
+    void'(place(MAKER_A, spread(3), SELL, 3, 5));
+    void'(place(MAKER_C, spread(3), SELL, 3, 3));
+    void'(place(MAKER_B, back(3), SELL, 1100, 4));
+    void'(place(OTHER, back(3), SELL, 1100, 10));
+    ioc = place(TAKER, front(3), BUY, 1103, 20, TIF_IOC);
+    want_implied(TAKER, front(3), BUY, 4, 1103, 16, MAKER_A, spread(3), SELL, 3, 1, MAKER_B, back(3), SELL, 1100, 0);
+    want_implied(TAKER, front(3), BUY, 1, 1103, 15, MAKER_A, spread(3), SELL, 3, 0, OTHER, back(3), SELL, 1100, 9);
+    want_implied(TAKER, front(3), BUY, 3, 1103, 12, MAKER_C, spread(3), SELL, 3, 0, OTHER, back(3), SELL, 1100, 6);
+    md_implied(wanted[3], 4, front(3), BUY, 1103, spread(3), SELL, 3, back(3), SELL, 1100);
+    md_implied(wanted[3], 1, front(3), BUY, 1103, spread(3), SELL, 3, back(3), SELL, 1100);
+    md_implied(wanted[3], 3, front(3), BUY, 1103, spread(3), SELL, 3, back(3), SELL, 1100);
+    md_level(wanted[3], spread(3), SELL, 3, 0);
+    md_level(wanted[3], back(3), SELL, 1100, 6);
+
+    // One fill empties both sources, then the next levels fill in part
+    void'(place(MAKER_A, spread(4), SELL, 3, 5));
+    void'(place(MAKER_C, spread(4), SELL, 4, 10));
+    void'(place(MAKER_B, back(4), SELL, 1100, 5));
+    void'(place(OTHER, back(4), SELL, 1101, 10));
+    both = place(TAKER, front(4), BUY, 1110, 8);
+    want_implied(TAKER, front(4), BUY, 5, 1103, 3, MAKER_A, spread(4), SELL, 3, 0, MAKER_B, back(4), SELL, 1100, 0);
+    want_implied(TAKER, front(4), BUY, 3, 1105, 0, MAKER_C, spread(4), SELL, 4, 7, OTHER, back(4), SELL, 1101, 7);
+    md_implied(wanted[4], 5, front(4), BUY, 1103, spread(4), SELL, 3, back(4), SELL, 1100);
+    md_level(wanted[4], spread(4), SELL, 3, 0);
+    md_level(wanted[4], back(4), SELL, 1100, 0);
+    md_implied(wanted[4], 3, front(4), BUY, 1105, spread(4), SELL, 4, back(4), SELL, 1101);
+    md_level(wanted[4], spread(4), SELL, 4, 7);
+    md_level(wanted[4], back(4), SELL, 1101, 7);
+
+    wait_sent();
+    finish_check("implied_source_levels");
+    for (int view = 0; view < 2; view++) begin
+      model_view = view;
+      check_implied_fills("implied_source_levels");
+      expect_md(seq_at(several), wanted[0], "three fills at one pair of levels");
+      expect_md(seq_at(at_real), wanted[1], "run ended by a real level");
+      expect_md(seq_at(limit), wanted[2], "run ended by the limit");
+      expect_md(seq_at(ioc), wanted[3], "run ended by an IOC remainder");
+      expect_md(seq_at(both), wanted[4], "both sources emptied by one fill");
+      check(count_reports(RPT_CANCELLED, C_IOC, seq_at(ioc)) == 1, "IOC remainder cancelled");
+    end
+  endtask
+
+  // Self-trade prevention at a source head. MATE shares the taker's firm.
+  task implied_source_stp();
+    logic [47:0] aggressor, kept, emptied, both;
+    md_want_t wanted[4][$];
+    relation_tables(4);
+    start_relations();
+
+    // Cancel aggressor ends the run after one fill
+    void'(place(MAKER_A, spread(0), SELL, 3, 4));
+    void'(place(MATE, spread(0), SELL, 3, 5));
+    void'(place(MAKER_B, back(0), SELL, 1100, 20));
+    aggressor = place(TAKER, front(0), BUY, 1103, 10, TIF_REST, 0, 0, STP_AGGRESSOR);
+    want_implied(TAKER, front(0), BUY, 4, 1103, 6, MAKER_A, spread(0), SELL, 3, 0, MAKER_B, back(0), SELL, 1100, 16);
+    md_implied(wanted[0], 4, front(0), BUY, 1103, spread(0), SELL, 3, back(0), SELL, 1100);
+    md_level(wanted[0], spread(0), SELL, 3, 5);
+    md_level(wanted[0], back(0), SELL, 1100, 16);
+
+    // Cancel resting of a first-source head whose level keeps orders
+    void'(place(MAKER_A, spread(1), SELL, 3, 4));
+    void'(place(MATE, spread(1), SELL, 3, 2));
+    void'(place(MAKER_C, spread(1), SELL, 3, 10));
+    void'(place(MAKER_B, back(1), SELL, 1100, 30));
+    kept = place(TAKER, front(1), BUY, 1103, 10, TIF_REST, 0, 0, STP_RESTING);
+    want_implied(TAKER, front(1), BUY, 4, 1103, 6, MAKER_A, spread(1), SELL, 3, 0, MAKER_B, back(1), SELL, 1100, 26);
+    want_implied(TAKER, front(1), BUY, 6, 1103, 0, MAKER_C, spread(1), SELL, 3, 4, MAKER_B, back(1), SELL, 1100, 20);
+    md_implied(wanted[1], 4, front(1), BUY, 1103, spread(1), SELL, 3, back(1), SELL, 1100);
+    md_implied(wanted[1], 6, front(1), BUY, 1103, spread(1), SELL, 3, back(1), SELL, 1100);
+    md_level(wanted[1], spread(1), SELL, 3, 4);
+    md_level(wanted[1], back(1), SELL, 1100, 20);
+
+    // Cancel resting that empties the first source's level
+    void'(place(MAKER_A, spread(2), SELL, 3, 4));
+    void'(place(MATE, spread(2), SELL, 3, 2));
+    void'(place(MAKER_C, spread(2), SELL, 4, 10));
+    void'(place(MAKER_B, back(2), SELL, 1100, 30));
+    emptied = place(TAKER, front(2), BUY, 1104, 10, TIF_REST, 0, 0, STP_RESTING);
+    want_implied(TAKER, front(2), BUY, 4, 1103, 6, MAKER_A, spread(2), SELL, 3, 0, MAKER_B, back(2), SELL, 1100, 26);
+    want_implied(TAKER, front(2), BUY, 6, 1104, 0, MAKER_C, spread(2), SELL, 4, 4, MAKER_B, back(2), SELL, 1100, 20);
+    md_implied(wanted[2], 4, front(2), BUY, 1103, spread(2), SELL, 3, back(2), SELL, 1100);
+    md_level(wanted[2], spread(2), SELL, 3, 0);
+    md_implied(wanted[2], 6, front(2), BUY, 1104, spread(2), SELL, 4, back(2), SELL, 1100);
+    md_level(wanted[2], spread(2), SELL, 4, 4);
+    md_level(wanted[2], back(2), SELL, 1100, 20);
+
+    // Cancel both at the second source's head
+    void'(place(MAKER_A, spread(3), SELL, 3, 10));
+    void'(place(MAKER_B, back(3), SELL, 1100, 3));
+    void'(place(MATE, back(3), SELL, 1100, 5));
+    void'(place(OTHER, back(3), SELL, 1100, 10));
+    both = place(TAKER, front(3), BUY, 1103, 10, TIF_REST, 0, 0, STP_BOTH);
+    want_implied(TAKER, front(3), BUY, 3, 1103, 7, MAKER_A, spread(3), SELL, 3, 7, MAKER_B, back(3), SELL, 1100, 0);
+    md_implied(wanted[3], 3, front(3), BUY, 1103, spread(3), SELL, 3, back(3), SELL, 1100);
+    md_level(wanted[3], spread(3), SELL, 3, 7);
+    md_level(wanted[3], back(3), SELL, 1100, 10);
+
+    wait_sent();
+    finish_check("implied_source_stp");
+    for (int view = 0; view < 2; view++) begin
+      model_view = view;
+      check_implied_fills("implied_source_stp");
+      expect_md(seq_at(aggressor), wanted[0], "cancel aggressor");
+      expect_md(seq_at(kept), wanted[1], "cancel resting, level kept");
+      expect_md(seq_at(emptied), wanted[2], "cancel resting, level emptied");
+      expect_md(seq_at(both), wanted[3], "cancel both");
+      check(count_reports(RPT_CANCELLED, C_STP_AGGRESSOR, seq_at(aggressor)) == 1 &&
+            count_reports(RPT_CANCELLED, C_STP_RESTING, seq_at(kept)) == 1 &&
+            count_reports(RPT_CANCELLED, C_STP_RESTING, seq_at(emptied)) == 1 &&
+            count_reports(RPT_CANCELLED, C_STP_RESTING, seq_at(both)) == 1 &&
+            count_reports(RPT_CANCELLED, C_STP_AGGRESSOR, seq_at(both)) == 1, "STP cancels of the four takers");
+    end
+  endtask
+
+  // Outright F in two spreads, as front leg of both. The low relation
+  // implies asks of 1,103 and 1,105, the high one 1,104 and 1,106, so the
+  // run goes low, high, low, high. The kept levels come out by spread
+  // number and source, which is not instrument order.
+  task implied_source_alternate();
+    int outright, back_low, spread_low, back_high, spread_high;
+    logic [47:0] taker;
+    md_want_t wanted[$];
+    relation_tables(1);
+    outright    = front(1);
+    back_low    = back(1);
+    spread_low  = spread(1);
+    back_high   = back(1) + 2;
+    spread_high = spread(1) + 2;
+    env.config_.add_instrument(outright, 0, outright, LEG_BASE, LEG_BASE + 128, PHASE_CLOSED);
+    env.config_.add_instrument(back_low, 0, back_low, LEG_BASE, LEG_BASE + 128, PHASE_CLOSED);
+    env.config_.add_instrument(back_high, 0, back_high, LEG_BASE, LEG_BASE + 128, PHASE_CLOSED);
+    env.config_.add_spread(spread_low, outright, back_low, spread_low, SPREAD_BASE, PHASE_CLOSED);
+    env.config_.add_spread(spread_high, outright, back_high, spread_high, SPREAD_BASE, PHASE_CLOSED);
+    start_relations();
+
+    void'(place(MAKER_A, spread_low, SELL, 2, 3));
+    void'(place(MAKER_A, spread_low, SELL, 4, 10));
+    void'(place(MAKER_B, back_low, SELL, 1101, 20));
+    void'(place(MAKER_C, spread_high, SELL, 3, 4));
+    void'(place(MAKER_C, spread_high, SELL, 5, 10));
+    void'(place(OTHER, back_high, SELL, 1101, 20));
+    taker = place(TAKER, outright, BUY, 1106, 20);
+    want_implied(TAKER, outright, BUY, 3, 1103, 17, MAKER_A, spread_low, SELL, 2, 0, MAKER_B, back_low, SELL, 1101,
+                 17);
+    want_implied(TAKER, outright, BUY, 4, 1104, 13, MAKER_C, spread_high, SELL, 3, 0, OTHER, back_high, SELL, 1101,
+                 16);
+    want_implied(TAKER, outright, BUY, 10, 1105, 3, MAKER_A, spread_low, SELL, 4, 0, MAKER_B, back_low, SELL, 1101, 7);
+    want_implied(TAKER, outright, BUY, 3, 1106, 0, MAKER_C, spread_high, SELL, 5, 7, OTHER, back_high, SELL, 1101,
+                 13);
+    md_implied(wanted, 3, outright, BUY, 1103, spread_low, SELL, 2, back_low, SELL, 1101);
+    md_level(wanted, spread_low, SELL, 2, 0);
+    md_implied(wanted, 4, outright, BUY, 1104, spread_high, SELL, 3, back_high, SELL, 1101);
+    md_level(wanted, spread_high, SELL, 3, 0);
+    md_implied(wanted, 10, outright, BUY, 1105, spread_low, SELL, 4, back_low, SELL, 1101);
+    md_level(wanted, spread_low, SELL, 4, 0);
+    md_implied(wanted, 3, outright, BUY, 1106, spread_high, SELL, 5, back_high, SELL, 1101);
+    md_level(wanted, back_low, SELL, 1101, 7);
+    md_level(wanted, spread_high, SELL, 5, 7);
+    md_level(wanted, back_high, SELL, 1101, 13);
+
+    wait_sent();
+    finish_check("implied_source_alternate");
+    for (int view = 0; view < 2; view++) begin
+      model_view = view;
+      check_implied_fills("implied_source_alternate");
+      expect_md(seq_at(taker), wanted, "run over two relations");
+    end
+  endtask
+
+  // ==========================================================================
+  // Lane fill counter
+  // ==========================================================================
+
+  // Three real fills and four implied ones, with a spread aggressor among
+  // them. FILLS of the lane and CNT_FILLS count an implied fill once.
+  task implied_fill_counter();
+    logic [63:0] lane_fills, engine_fills;
+    longint expected[MAX_LANES];
+    longint expected_all = 0;
+    relation_tables(2);
+    start_relations();
+
+    // Two real fills before any source order rests
+    void'(place(MAKER_C, front(0), SELL, 1105, 5));
+    void'(place(MAKER_C, front(0), SELL, 1106, 5));
+    void'(place(TAKER, front(0), BUY, 1106, 10));
+
+    // An implied fill, then a real one, the remainder rests
+    void'(place(MAKER_A, spread(0), SELL, 3, 3));
+    void'(place(MAKER_B, back(0), SELL, 1100, 3));
+    void'(place(MAKER_C, front(0), SELL, 1104, 2));
+    void'(place(TAKER, front(0), BUY, 1104, 6));
+    want_implied(TAKER, front(0), BUY, 3, 1103, 3, MAKER_A, spread(0), SELL, 3, 0, MAKER_B, back(0), SELL, 1100, 0);
+
+    // Two implied fills on one pair of levels
+    void'(place(MAKER_A, spread(1), SELL, 3, 2));
+    void'(place(MAKER_C, spread(1), SELL, 3, 2));
+    void'(place(MAKER_B, back(1), SELL, 1100, 10));
+    void'(place(TAKER, front(1), BUY, 1103, 4));
+    want_implied(TAKER, front(1), BUY, 2, 1103, 2, MAKER_A, spread(1), SELL, 3, 0, MAKER_B, back(1), SELL, 1100, 8);
+    want_implied(TAKER, front(1), BUY, 2, 1103, 0, MAKER_C, spread(1), SELL, 3, 0, MAKER_B, back(1), SELL, 1100, 6);
+
+    // Spread buy on the implied ask F ask - K bid = 20
+    void'(place(MAKER_A, front(1), SELL, 1110, 5));
+    void'(place(MAKER_B, back(1), BUY, 1090, 5));
+    void'(place(TAKER, spread(1), BUY, 20, 3));
+    want_implied(TAKER, spread(1), BUY, 3, 20, 0, MAKER_A, front(1), SELL, 1110, 2, MAKER_B, back(1), BUY, 1090, 2);
+
+    wait_sent();
+    finish_check("implied_fill_counter");
+    for (int view = 0; view < 2; view++) begin
+      model_view = view;
+      check_implied_fills("implied_fill_counter");
+    end
+
+    // A trade update that is not implied is one fill, and an implied fill
+    // is counted by its aggressor report
+    foreach (env.book.updates[i]) begin
+      md_t update = env.book.updates[i];
+      if (update.kind == MD_TRADE && !update.implied) begin
+        expected[env.config_.instr_lane[update.instrument]]++;
+        expected_all++;
+      end
+    end
+    foreach (env.book.reports[i]) begin
+      report_t report = env.book.reports[i];
+      if (report.kind == RPT_FILL && report.implied && report.aggressor) begin
+        expected[env.config_.instr_lane[report.instrument]]++;
+        expected_all++;
+      end
+    end
+    expect_true(expected_all == 7, $sformatf("model gives %0d fills, the stimulus 3 real and 4 implied", expected_all));
+    for (int l = 0; l < env.config_.num_lanes; l++) begin
+      env.apb.read64(LANE_COUNTERS + 12'h40 * l + 12'h10, lane_fills);
+      expect_true(lane_fills == 64'(expected[l]),
+                  $sformatf("lane %0d FILLS reads %0d, model %0d", l, lane_fills, expected[l]));
+    end
+    env.apb.read64(REG_CNT_FILLS, engine_fills);
+    expect_true(engine_fills == 64'(expected_all), $sformatf("CNT_FILLS reads %0d, model %0d", engine_fills,
+                                                             expected_all));
   endtask
 
   // ==========================================================================
@@ -1440,26 +1814,30 @@ class hsm_tb_tests_implied extends hsm_tb_tests_idle;
   // --------------------------------------------------------------------------
   virtual task run(string name);
     case (name)
-      "implied_in_out":          implied_in_out();
-      "implied_priority":        implied_priority();
-      "implied_strip":           implied_strip();
-      "implied_stp":             implied_stp();
-      "implied_iceberg":         implied_iceberg();
-      "implied_band_edges":      implied_band_edges();
-      "implied_fok":             implied_fok();
-      "implied_post_only":       implied_post_only();
-      "implied_post_only_cross": implied_post_only_cross();
-      "implied_order_types":     implied_order_types();
-      "implied_halt_reopen":     implied_halt_reopen();
-      "implied_mass_kill":       implied_mass_kill();
-      "implied_table":           implied_table();
-      "implied_table_slots":     implied_table_slots();
-      "implied_review_i1":       implied_review_i1();
-      "implied_review_i2":       implied_review_i2();
-      "implied_review_i5":       implied_review_i5();
-      "implied_random":          implied_random();
-      "implied_replay":          implied_replay();
-      default:                   super.run(name);
+      "implied_in_out":           implied_in_out();
+      "implied_priority":         implied_priority();
+      "implied_strip":            implied_strip();
+      "implied_stp":              implied_stp();
+      "implied_source_levels":    implied_source_levels();
+      "implied_source_stp":       implied_source_stp();
+      "implied_source_alternate": implied_source_alternate();
+      "implied_fill_counter":     implied_fill_counter();
+      "implied_iceberg":          implied_iceberg();
+      "implied_band_edges":       implied_band_edges();
+      "implied_fok":              implied_fok();
+      "implied_post_only":        implied_post_only();
+      "implied_post_only_cross":  implied_post_only_cross();
+      "implied_order_types":      implied_order_types();
+      "implied_halt_reopen":      implied_halt_reopen();
+      "implied_mass_kill":        implied_mass_kill();
+      "implied_table":            implied_table();
+      "implied_table_slots":      implied_table_slots();
+      "implied_review_i1":        implied_review_i1();
+      "implied_review_i2":        implied_review_i2();
+      "implied_review_i5":        implied_review_i5();
+      "implied_random":           implied_random();
+      "implied_replay":           implied_replay();
+      default:                    super.run(name);
     endcase
   endtask
 endclass

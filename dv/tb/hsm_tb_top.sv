@@ -116,9 +116,9 @@ module hsm_tb_top #(
     sys.rst_n = 1'b0;
     sys.tod_offset = 64'd1_000_000_000;
     #1;
-    // Verilator draws this seed from the generator that also fills the RAM
-    // models, so a change of RAM size moves every stream there. STREAM_SEED
-    // replays a stream by the value printed below.
+    // Under Verilator this seed comes from the generator that also fills
+    // the RAM models, so a change of RAM size moves every stream there.
+    // STREAM_SEED replays a stream by the value printed below.
     seed = {$urandom, $urandom};
     void'($value$plusargs("STREAM_SEED=%h", seed));
     void'($value$plusargs("TEST=%s", name));
