@@ -298,9 +298,11 @@ cancel or kill (published once, at the end of its scan) and after a
 barrier that activates or deactivates a relation.
 
 The implied tops of a message are computed from the book exactly as that
-message left it, whatever the spacing of the next command. The lane starts
-the next command only after the tops have been read, so a command never
-changes a book that the tops of the message before it still read.
+message left it, whatever the spacing of the next command. The next
+command may start while the tops are formed, but its first write to a best
+price or a best-level total waits until the tops have read their sources,
+so a command never changes a book that the tops of the message before it
+still read.
 
 5.3 Market-data beat of implied tops
 ------------------------------------
@@ -357,28 +359,32 @@ measured on this tree are given in the README with the make target of each.
 
 The following table gives the lane cycles of the commands of an outright
 in two spreads, from the cycle a command is taken to the cycle the next is
-taken, without backpressure, and of implied fills. Each command that
-changes an implied top includes its tops step and the two cycles in which
-the book settles before it.
+taken, without backpressure, and of implied fills. A command that
+changes an implied top is measured in a run of like commands, in which
+its tops step runs beside the next command. The add at a new best level
+alternates with the cancel that empties that level again, whose tops step
+reads the new best level and keeps the next command waiting.
 
 .. table:: Lane cycles with relations
 
    ================================================== =======================
    Command                                            Cycles
    ================================================== =======================
-   Add joining the best level                         13
-   Add at a new best level                            12
-   Cancel at the best level, level kept               14
-   Cancel that empties the best level                 16
+   Add joining the best level                         6
+   Add at a new best level                            5
+   Cancel at the best level, level kept               7
+   Cancel that empties the best level                 15
    Non-crossing add that changes no best level        3, as in release 1.0
-   Implied fill, fill to fill, source levels kept     5
-   Implied fill, a source level emptied               8 (first source) or 9
-                                                      (second source)
+   Implied fill, fill to fill, source levels kept     3
+   Implied fill, a source level emptied               5, or 6 when both empty
    ================================================== =======================
 
 A cancel or replace of an instrument in a relation always takes the tops
 check, which adds one or two cycles when no implied top changes. An
-implied fill needs three report beats and up to five market-data beats.
+implied fill needs three report beats and three market-data beats, and one
+more market-data beat for each source level that it empties. A source
+level that a run leaves holding orders adds one market-data beat at the
+end of the run.
 An add or cancel that changes the best of an outright with two spreads
 changes four implied tops (for B's best bid in A-B and B-C: the A-B ask,
 the A bid, the B-C bid and the C bid), two market-data beats with its level

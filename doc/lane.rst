@@ -21,8 +21,8 @@ lists its units.
    ========================== ================================================
    Unit                       Job
    ========================== ================================================
-   ``hsm_matcher``            Event hold, trailing stage, engine and book mux
-                              instances
+   ``hsm_matcher``            Event queue and hold, trailing stage, engine and
+                              book mux instances
    ``hsm_matcher_command``    Command sequencing, adds and rests, phase
                               commands, tops check and tops step
    ``hsm_matcher_aggressor``  Aggressor registers, rest values and sweep
@@ -36,6 +36,8 @@ lists its units.
                               and events
    ``hsm_sweep_implied_port`` Head reads, record jobs and level writes of
                               implied fills
+   ``hsm_sweep_implied_held`` Level events of source levels held to the end
+                              of an implied run
    ``hsm_cancel``             Cancel, replace and mass cancel
    ``hsm_uncross``            Uncross: price search hand-off, level and record
                               read requests, registers
@@ -260,12 +262,14 @@ idle cycle of their bank.
    Tops check         0     Taken in place of the end of a message that may have moved a
                             best level of an instrument in a relation, or that meets
                             ``dirty`` high. Trailing stage runs
-   \                  1-2   Decision once no level write, best write, level data or phase
-                            write has come for ``CAND_LATENCY`` (2) cycles: cycle 1, or 2
-                            after a trailing stage write. ``dirty`` low ends the message
-                            and takes the next command
-   Tops step          0     ``tops_start`` with ``tops_owns``. The implied unit owns the
-                            level read port, the best lookup and the event path
+   \                  1-2   Decision once the implied unit reports ``settled``: cycle 1,
+                            or 2 after a trailing stage write. ``dirty`` low ends the
+                            message. Otherwise, once the step before has ended, a step
+                            without a fetch is started beside the next command, which is
+                            taken in the same cycle, and a step with a fetch follows
+   Tops step          0     ``tops_start`` with ``tops_owns``, only for a step with a
+                            fetch. The implied unit owns the level read port, the best
+                            lookup and the event path
    \                  n     ``tops_done`` ends the message and takes the next command
    ================== ===== ==================================================================
 
@@ -302,7 +306,11 @@ A sweep that is not an FOK also takes implied liquidity from
 ``hsm_implied``. The sweep shows the aggressor's local instrument and side
 on ``cand_instr`` and ``cand_side`` and receives the best implied candidate
 of the opposite side as a level of the aggressor's band, with its two
-sources in the order of their fill events. An implied fill never changes
+sources in the order of their fill events. The unit registers the slot
+that matches ``cand_instr``, so the candidate follows a new instrument one
+cycle later. The sweep therefore drives ``cand_instr`` from ``look_instr``,
+which the command engine holds from the cycle it takes the command, one
+cycle before the aggressor registers load. An implied fill never changes
 the aggressor's book and a real fill never changes a source, so implied
 fills come in runs at the boundaries of real levels. A run starts before
 the first real level and wherever the sweep would move on from an emptied
@@ -328,20 +336,45 @@ unchanged.
         of both heads decided
    1    IMPLIED of source A
    2    IMPLIED of source B
-   3    LEVEL of source A, level written, or bitmap bit cleared and row
-        read when the level empties
-   4    LEVEL of source B, as step 3
+   3    LEVEL with a total of 0 for each source level that the fill
+        emptied, source A first
    ==== ===================================================================
 
-The record writes, slot releases and best-price writes of a fill go out
-beside these steps, at most one of each a cycle, link writes first and
-source A before source B. A used-up head leaves its level, or moves to the
-tail with three record writes when it is an iceberg with others behind it,
-or shows again in place when it is an iceberg alone. The next head is read
-as soon as the writes that change its links are posted. A head that is
-only partly filled stays in the flops. When a source level empties, its
-new best level from the row search is written to the best price and read
-at once, and it is kept if the next candidate names it.
+A source level that still holds orders after a fill or a self-trade cancel
+gives its LEVEL event when the run ends. The engine keeps the side,
+instrument, price and visible total of such a level for each relation of
+the run and each source, which is at most four levels for an outright in
+two relations. A later change of the level updates its entry and emptying
+it drops the entry. The run ends when the candidate no longer goes ahead
+of the next real level, when the remaining quantity is used up and when
+self-trade prevention stops the sweep. The kept levels then give their
+events one a cycle, in ascending instrument number of the relation's
+spread and source A before source B, before the real sweep reads its next
+level or the sweep ends. The spread is source A of a candidate whose two
+sources lie on one side (an aggressor that is the front leg) and source B
+otherwise.
+
+The record writes, level writes, slot releases and best-price writes of a
+fill go out beside these steps, at most one of each a cycle and source A
+before source B. A used-up head leaves its level, or moves to the tail
+with three record writes when it is an iceberg with others behind it, or
+shows again in place when it is an iceberg alone. A head that is only
+partly filled stays in the flops. Record writes go out in the order tail
+links, quantities, moved heads, then the links of new heads. A head read
+waits only for the tail link and quantity writes of its own source and
+goes out in the cycle of the last of them, and the next fill may go out in
+the cycle of the last record write of the fill before. The order behind a
+head used up whole is read in the fill cycle itself, because no write of
+the fill changes its record other than its ``prev`` link, which the engine
+does not read. A kept level is
+written after each fill or cancel, but one cycle later after the fill of
+an iceberg, whose new shown part reaches the level then. A level emptied
+by a fill clears its bitmap bit and reads its row in the fill cycle, and a
+second emptied level or one emptied by a cancel does so in the next cycle,
+ahead of the level writes. The new best level from the row search is
+written to the best price and read at once, and it is kept if the next
+candidate names it. The last LEVEL event of an emptied level takes the
+next candidate in its own cycle once the candidate is trusted.
 
 The candidate reflects a book change ``CAND_LATENCY`` cycles later, so a
 new candidate is taken no earlier than two cycles after the engine wrote
@@ -353,8 +386,9 @@ from that cycle on and kept when the taken candidate names them again.
 Self-trade prevention compares the aggressor's firm with both heads before
 the fill. Cancel-aggressor stops the sweep with nothing filled.
 Cancel-resting cancels each same-firm head (CANCELLED with reason
-STP_RESTING, then LEVEL), source A first, and the run goes on. Cancel-both
-does the same and then stops.
+STP_RESTING), source A first, each followed at once by LEVEL when it
+empties its level, and the run goes on. Cancel-both does the same and then
+stops.
 
 The following table gives the cycles of implied fills without event
 backpressure, as the tests ``sweep_implied`` and ``sweep_lane_implied``
@@ -369,19 +403,21 @@ measure them.
    implied fill
    Start to the first implied fill ahead of the first     6
    real level
-   Fill to fill, both levels kept                         5
-   Fill to fill, iceberg moved or shown again at one head 5
-   Fill to fill, icebergs moved at both heads             8
-   Fill to fill, level of source A emptied                8
-   Fill to fill, level of source B emptied                9
+   Fill to fill, both levels kept, one or both heads used 3
+   up whole
+   Fill to fill, iceberg shown again alone at one head    3
+   Fill to fill, iceberg moved at one head                4
+   Fill to fill, icebergs moved at both heads             6
+   Fill to fill, level of source A or source B emptied    5
+   Fill to fill, both levels emptied                      6
    Real fill to the implied fill after its level          6
    ====================================================== ======
 
 A crossing add therefore gives its first implied fill 2 cycles later than
-its first real fill would come. Every fill gives five events and the lane
-passes one event a cycle, so a fill takes at least 5 cycles. The target of
-4 cycles is missed by one cycle, and meeting it needs an event path that
-takes two events in a cycle.
+its first real fill would come. A fill at kept levels gives three events
+and the lane passes one event a cycle, so it takes 3 cycles. A moved
+iceberg costs its three record writes on the one record write port, and
+an emptied level waits for its new best price to reach the candidate.
 
 Forwarding
 ----------
@@ -411,11 +447,13 @@ Each has a fixed outcome.
   command at any spacing. An add that frees its own slot after a full fill
   does so as the last step of its message.
 
-The next command is taken only when the tops step has ended, so the tops of
-a message are computed from the book exactly as the message left it. A
-checker asserts that no book write and no command is taken while the
-implied unit owns the ports, and that the step starts only on a settled
-book.
+The tops of a message are computed from the book exactly as the message
+left it. A tops step with a fetch keeps the next command out until it ends,
+and any other step holds the book writes of the next command until it has
+read its sources (Tops step). A checker asserts that no command is taken
+while the implied unit owns the ports, that no book write of an instrument
+in a relation comes during such a step or before a source read of the
+other kind, and that every step starts on a settled unit.
 
 The trailing stage runs only beside the first cycle of the next command,
 which neither writes nor emits events. A checker asserts this.
@@ -746,7 +784,11 @@ Writes and reads of instruments without a slot load no register, so traffic
 without relations leaves the unit still. A change of the best price or total
 of a source of an active relation marks that relation in its three slots.
 ``dirty`` is high while any relation is marked. It rises two cycles after a
-book change on the port and one cycle after a phase write.
+book change on the port and one cycle after a phase write. ``settled`` is
+high when no change seen on the port is still on its way to the marks and
+candidates: two cycles after a write or a phase write, and three after a
+read, when no other change came meanwhile. The command engine asks for it
+before every tops step.
 
 Candidates
 ----------
@@ -766,9 +808,10 @@ sources.
 Tops step
 ---------
 
-``tops_start`` starts the step while ``tops_owns`` is held, in the cycle
-after the command engine has found the book settled. The first slot and
-the first fetch are chosen in the cycle before. The step fetches every
+``tops_start`` starts the step in the cycle after the command engine has
+found the unit settled with ``dirty`` high. The first slot and the first
+fetch are chosen in the cycle before, which is an idle cycle or a cycle
+after the last slot read of the step before. The step fetches every
 unknown side of the marked relations. One best lookup through
 ``fetch_instr`` serves both sides of an instrument, and a side that is not
 empty then reads its level with ``fetch_read``. The step then takes the
@@ -780,9 +823,42 @@ published tops. A slot marked only because its own book changed is not
 formed again, because its own tops do not read its own book. Changed tops
 leave in the cycle of their compare, two to an ``EVT_IMPLIED_TOP`` event,
 paired with a top left waiting, and only in cycles with ``go``. The last
-event of a step may carry one top. In a cycle with no request the marks
-are cleared and ``tops_done`` pulses. The book must not be written during
-the step. The following table gives its cycles from the ``tops_start``
+event of a step may carry one top. ``tops_done`` pulses with ``go`` in the
+cycle of the last compare once every top has left, which may be the cycle
+of the last event.
+
+A step that has a fetch to make (``tops_fetch``) is started with
+``tops_owns`` and owns the level read port, the best lookup and the event
+output to its end. The book must not be written during it, and it clears
+the marks in its done cycle, which drops the marks of its own fetches.
+
+Any other step runs beside the next command, which the command engine
+takes in the cycle in which it asks for the step. Only an add, cancel or
+replace is taken while the step still has slots to read. The step reads
+only the unit's copies of the best prices and best-level totals, and a
+book write reaches them one cycle later. The following writes of the next
+command therefore wait, so that the tops read the book as the message left
+it.
+
+* A write of the current cycle (an add at an empty level, or a crossing
+  add that starts the sweep) waits while ``tops_hold`` is high. It falls
+  in the cycle of the last slot read.
+* A state whose first write of a level or best price comes one or two
+  cycles later (the append of an add to an occupied level, and the checks
+  of a cancel or replace) waits while ``tops_hold_next`` is high. It falls
+  one cycle earlier than ``tops_hold`` when at most two reads are left and
+  the tops queue has room for the tops of both, so neither read can wait.
+
+Writes of records, valid flags and bitmap rows are not read by the step
+and do not wait. The step clears the marks in its start cycle, because the
+next command may mark slots again before the step ends. The events of the
+next command wait in the eight-entry event queue of ``hsm_matcher`` until
+the step has ended, and events queued before the step leave ahead of its
+tops. The engine moves on only while the queue has 5 free entries. The
+next step waits for the step before to end, and may start in the cycle
+after its done cycle.
+
+The following table gives the cycles of a step from the ``tops_start``
 cycle with ``go`` held high.
 
 .. table:: Tops step
@@ -800,20 +876,23 @@ cycle with ``go`` held high.
                                            activity, by ascending instrument
                                            number
    Tops     2                              Tops formed and compared. Changed tops
-                                           leave two to an event
-   End      1                              ``tops_done``, no request
+                                           leave two to an event, and the last
+                                           compare gives ``tops_done``
    ======== ============================== ======================================
 
 A change of the best of an outright in two spreads marks five slots and
-changes four tops, and its step takes 7 cycles without a fetch
+changes four tops, and its step takes 6 cycles without a fetch
 (``implied_cycles``). A cancel that empties that best reads the new best
-level once and takes 9. The activation of two relations with ten level
-reads takes 26.
+level once and takes 8. The activation of two relations with ten level
+reads takes 25.
 
 Checker
 -------
 
-``hsm_implied_chk`` holds the assertions of the following table.
+``hsm_implied_chk`` holds the assertions of the following table. Each rule
+on the handshakes and the state is also written as one clocked expression
+over registered history (``f_`` and the same name), the form that the
+proof flow reads.
 
 .. table:: Assertions of hsm_implied_chk
 
@@ -822,12 +901,21 @@ Checker
    ===================== ====================================================
    ``a_cfg_spacing``     Relation writes at least 8 cycles apart
    ``a_cfg_idle``        A relation write only while the unit is idle
-   ``a_start_idle``      ``tops_start`` only with ``tops_owns`` and after an
-                         idle cycle
-   ``a_start_settled``   ``tops_start`` no earlier than two cycles after a
-                         book write
-   ``a_owned``           ``tops_owns`` held for the whole step
-   ``a_no_book_write``   No level or best write during the step
+   ``a_start_idle``      ``tops_start`` only after an idle cycle or a done
+                         cycle
+   ``a_start_settled``   No ``tops_start`` in the cycle after a book write of
+                         an instrument in a relation
+   ``a_start_flag``      ``tops_start`` only in the cycle after ``settled``
+   ``a_start_no_fetch``  A step without ``tops_owns`` has no fetch to make
+   ``a_owned``           ``tops_owns`` steady for the whole step
+   ``a_hold_free``       No ``tops_hold`` during an owned step
+   ``a_hold_step``       ``tops_hold`` only during a step
+   ``a_hold_next``       ``tops_hold_next`` only with ``tops_hold``
+   ``a_hold_first``      ``tops_hold`` low in the done cycle
+   ``a_no_book_write``   No book write of an instrument in a relation during
+                         an owned step or while ``tops_hold`` is high
+   ``a_read_unwritten``  No source read of a step after a book write of an
+                         instrument in a relation in the same step
    ``a_lookup``          The best lookup driven by ``fetch_instr``
    ``a_emit_go``         Events only with ``go``
    ``a_emit_kind``       Events of kind ``EVT_IMPLIED_TOP`` without ``last``
@@ -835,11 +923,14 @@ Checker
    ``a_pair_order``      The two tops of an event in order
    ``a_step_order``      Tops of a step in ascending instrument number, bid
                          before ask
-   ``a_fetch_owned``     ``fetch_read`` only in a step
-   ``a_done_alone``      ``tops_done`` in a cycle with no request
-   ``a_done_once``       ``tops_done`` for one cycle, then idle
-   ``a_clear_done``      Marks cleared only with ``tops_done``
-   ``a_quiet``           ``quiet`` only without marks and step
+   ``a_fetch_owned``     ``fetch_read`` only in an owned step
+   ``a_done_go``         ``tops_done`` only with ``go``
+   ``a_done_alone``      ``tops_done`` in a cycle with no fetch
+   ``a_done_once``       ``tops_done`` for one cycle, then idle or a new start
+   ``a_clear_done``      Marks cleared only at the end of an owned step or
+                         the start of another
+   ``a_quiet``           ``quiet`` only when settled, without marks and step
+   ``a_dirty_marks``     No fetch to make while ``dirty`` is low
    ``a_related``         ``related`` in step with the used slots
    ``a_ranks``           Slot ranks in instrument order after each relation
                          write
@@ -865,7 +956,10 @@ Tests
 The testbench ``tb_implied`` drives relation writes, phase writes and a
 book stream from its own book, runs tops steps with random ``go``, and
 compares every candidate and every emitted top with a model written from
-the implied price table. The following table lists the tests.
+the implied price table. Half of the steps without a fetch run without
+``tops_owns``. In the random tests such a step may take a level write at a
+best level once ``tops_hold`` is low, and its tops must still be those of
+the book at its start while the next step publishes the change. The following table lists the tests.
 
 .. table:: Implied unit tests
 
@@ -887,8 +981,8 @@ the implied price table. The following table lists the tests.
    ``implied_full_*``   The slot test and 3,000 random steps at 256 lane
                         instruments
    ``implied_cycles``   Cycles of the tops step for a best change of an
-                        outright in two spreads (at most 8) and for a cancel
-                        that empties that best (at most 10)
+                        outright in two spreads (at most 6) and for a cancel
+                        that empties that best (at most 8)
    ==================== =====================================================
 
 Flow control

@@ -157,13 +157,22 @@ the instrument, the real level first at equal price and the lower spread
 number first among relations. A real level is swept whole before the next
 step, because real fills cannot change a source book. An implied fill takes
 the smallest of the aggressor's remainder and the shown parts of both source
-heads. It gives the three fill reports, the three trades and the two level
-updates in the specified order, and an iceberg head is refreshed at the back
-of its level. Self-trade prevention compares the aggressor with both heads
-before the fill. FOK orders see real liquidity only. A post-only add or
-replace in OPEN is rejected when it reaches the real or the implied opposite
-best, and this includes a replace that keeps its place, because a resting
-order can lie through an implied cross.
+heads. It gives the three fill reports and the three trades in the
+specified order, and an iceberg head is refreshed at the back of its level.
+Self-trade prevention compares the aggressor with both heads before the
+fill. FOK orders see real liquidity only. A post-only add or replace in OPEN
+is rejected when it reaches the real or the implied opposite best, and this
+includes a replace that keeps its place, because a resting order can lie
+through an implied cross.
+
+A source level that a fill or an STP cancel empties is published at once. A
+source level that keeps orders is noted once per run, however often the run
+changes it, and published with its total of that moment when the run ends.
+A run ends before the sweep starts a real level and when the sweep stops,
+which puts these updates ahead of the cancel or the level update of the
+remainder. The notes come out by the spread number of their relation and
+then by source. A noted level that a later step of the run empties has had
+its update already and is skipped.
 
 After every message, and for a broadcast after the part of each enabled
 lane, the model computes the implied top of every instrument and side of the
@@ -208,10 +217,32 @@ The following table gives the table helpers of the environment.
 The scoreboard decodes an implied top beat (type 6) into its two tops and
 compares each field. The implied flag of fill reports (bit 252) and of trade
 updates (bit 243) is compared with the other fields of the beat. The
-covergroups ``implied_fill_cg`` (target spread, front or back, by side) and
-``implied_stp_cg`` (mode, by same-firm head) sample the model, and
-``implied_top_cg`` (one or two tops, with and without a price) the received
-beats.
+covergroups in the following table cover implied matching.
+
+.. table:: Implied matching covergroups
+
+   ===================== ============================ ==================================
+   Covergroup            Sampled at                   Bins
+   ===================== ============================ ==================================
+   ``implied_fill_cg``   Book model, every implied    aggressor as spread, front leg or
+                         fill                         back leg, crossed with its side
+   ``implied_stp_cg``    Book model, every STP        mode, by same-firm head (first,
+                         firing at source heads       second or both)
+   ``implied_tie_cg``    Book model, every sweep      real level ahead of an implied
+                         step at a tied price         price, two relations at one price
+   ``implied_top_cg``    Received implied top beats   one or two tops, with and without
+                                                      a price
+   ``top_cause_cg``      Book model, every message    message, barrier, mass cancel,
+                         that publishes tops          kill
+   ``table_refusal_cg``  Implied tests, every         RUNNING, LEGS, LEG_FULL,
+                         refused INSTR_CMD write      SAME_LEGS, LOCKED, OPEN
+   ===================== ============================ ==================================
+
+A refused table write is sampled with the code that the rules give, after
+the environment has checked INSTR_STATUS against it. SLOTS has no bin,
+because it needs more than 64 instruments on a lane, which only the
+full-size build has, and ``make coverage`` leaves that build out.
+``top_implied_table_slots`` checks it there.
 
 Scoreboard
 ----------
@@ -405,6 +436,18 @@ this tree.
                                    on cancel
    top_implied_stp                 Each STP mode mid-sweep on the first and      pass
                                    the second source and on both heads
+   top_implied_source_levels       Source level updates: several fills at one    pass
+                                   pair of levels, runs ended by a real level,
+                                   the limit and an IOC remainder, a level
+                                   emptied mid-run, both emptied by one fill
+   top_implied_source_stp          Source level updates with STP cancel          pass
+                                   aggressor, cancel resting (level kept and
+                                   emptied) and cancel both
+   top_implied_source_alternate    One run alternating between two relations     pass
+                                   of an outright, kept levels by spread
+                                   number and source
+   top_implied_fill_counter        Lane FILLS and CNT_FILLS over APB after       pass
+                                   three real and four implied fills
    top_implied_iceberg             Iceberg at the first and the second source    pass
                                    head refreshed at the back
    top_implied_band_edges          Levels 0 and 255 of each band and one tick    pass
@@ -491,11 +534,11 @@ every output must match the model.
 
 The tests read the specification as follows where it leaves a choice.
 CNT_FILLS and the lane FILLS count one per fill (one trade update), not per
-report, and one per implied fill, which gives three trade updates. The
-counter test configures no spread, so it does not check the implied case. A KILL_SESSION kill waits for room when its port queue is full, so
-a second write in that time completes with PSLVERR. After a reset the
-killed flag set by a KILL_SESSION kill can be read through SESS_FLAGS
-before any table write. An ACTIVITY enable may be set again while the
+report, and one per implied fill, which gives three trade updates.
+``top_implied_fill_counter`` checks the implied case. A KILL_SESSION kill
+waits for room when its port queue is full, so a second write in that time
+completes with PSLVERR. After a reset the killed flag set by a
+KILL_SESSION kill can be read through SESS_FLAGS before any table write. An ACTIVITY enable may be set again while the
 engine is stalled at that unit, since the stall lasts until it is.
 
 Price search unit
@@ -1252,8 +1295,8 @@ folder ``build/formal/<name>/``, ``JOBS`` proofs at a time, and prints one
 line per proof with its engine, mode, depth (``unbounded`` for a proof by
 induction), result and seconds. A proof passes only when it ends in PASS.
 FAIL, UNKNOWN, ERROR, a missing status file or a run longer than
-``FORMAL_TIMEOUT`` (1,200 s, because the merger proof alone takes about
-8 minutes of processor time) fails the target, except that a proof listed in
+``FORMAL_TIMEOUT`` (1,200 s, because the merger proof alone takes up to
+5 minutes of processor time) fails the target, except that a proof listed in
 ``dv/known_issues.txt`` as ``make formal <name>`` may end in FAIL. A proof
 that runs out of time is stopped together with every solver it started.
 ``make formal P=seq_once`` runs one proof. Each property of a proof is also
@@ -1501,17 +1544,17 @@ design.
 Order store and output merger
 -----------------------------
 
-The order store and the output merger are proved with SymbiYosys by
-``make formal``, which runs ``dv/formal/order_store/order_store.sby`` and
-``dv/formal/merger/merger.sby`` from the repository root into
-``build/formal/order_store/`` and ``build/formal/merger/``. Each proof has
-a harness module beside its script. The harness drives the unit from free
-inputs under assumptions that model a legal neighbour, starts every trace
-in reset and allows a reset in any later cycle. Every property it asserts
-is also a concurrent assertion of the unit's bound checker, so the same
-rule is checked in every simulation test. Assertions inside the harness
-that read the unit's internal state are lemmas. They hold the proof
-together and have no counterpart in the checkers.
+The order store and the output merger are proved with SymbiYosys by ``make
+formal``, which runs the scripts in ``dv/formal/order_store/`` and
+``dv/formal/merger/`` from the repository root, each into
+``build/formal/<name>/``. Each unit has one harness module beside its
+scripts. The harness drives the unit from free inputs under assumptions
+that model a legal neighbour, starts every trace in reset and allows a
+reset in any later cycle. Every property it asserts is also a concurrent
+assertion of the unit's bound checker, so the same rule is checked in
+every simulation test. Assertions inside the harness that read the unit's
+internal state are lemmas. They hold the proof together and have no
+counterpart in the checkers.
 
 Order store
 ~~~~~~~~~~~
@@ -1553,6 +1596,8 @@ simulation.
    A refill keeps allocation waiting at most two      ``a_refill_wait``
    cycles
    The occupancy output counts the slots held         ``a_occupancy``
+   A slot freed in the cycle of a take is never the   ``a_take_not_freed``
+   slot taken
    ================================================== ==========================
 
 The lemmas read the free-slot queue as one line of places, oldest first:
@@ -1572,6 +1617,37 @@ generation on every reuse, and the generation repeats only after 256
 reuses of the slot. The proof leaves out the record banks, the valid
 flags, the scan rows, quad reads and transient IDs.
 
+An implied fill frees the slots of its two source heads in consecutive
+cycles (``doc/lane.rst``, Implied fills), and the add of the next command
+can take a slot in the cycle of a free. The harness frees any held slot in
+any cycle, with or without a take beside it, so both cases lie inside the
+proof and every property above holds through them. The script
+``order_store_cover.sby`` runs the same harness in cover mode to a depth of
+24 and shows that the traces are reached. The following table gives its
+covers and the step of the first trace found for each.
+
+.. table:: Order store covers
+
+   ========================= ============================================== ====
+   Cover                     Trace                                          Step
+   ========================= ============================================== ====
+   ``c_take_with_free``      A take in the cycle of a free                  2
+   ``c_free_pair``           Frees in two consecutive cycles                3
+   ``c_tail_take_with_free`` A take from the tail buffer of the free-slot   9
+                             queue, with the head group empty, in the
+                             cycle of a free
+   ``c_pair_back_in_order``  Two slots freed back to back are handed out    10
+                             again in the order they were freed
+   ``c_free_pair_spill``     The second of two consecutive frees in the     12
+                             cycle of a spill to the queue RAM
+   ========================= ============================================== ====
+
+The store checker states the first two as cover properties of the same
+names, with ``c_reuse_with_free`` for a take of a used slot in the cycle of
+a free, beside ``a_take_not_freed``. Verilator counts them as user
+coverage points, and one run of ``order_store_s1`` under it reached the
+three 4,290, 4,126 and 4,124 times.
+
 The proof is unbounded. SymbiYosys proves every property and lemma by
 k-induction of depth 3 with the Bitwuzla solver, after the script splits
 the design into single bits so that the record and flag logic, which
@@ -1581,7 +1657,11 @@ machine under heavy load). As a check that the
 proof can fail, a copy of ``hsm_free_queue`` that moves the tail group
 into the head group in reverse order was run in bounded mode. It failed
 at step 8 on the lemma that keeps the watched pair in the order it was
-freed.
+freed. A copy of ``hsm_order_store`` that hands a slot freed in the cycle
+of a take straight to that take failed first on ``a_take_not_freed``, at
+step 9, and the same copy failed ``a_take_not_freed`` in the unit test
+``order_store_s1``. A copy that offers a slot only while none is held left
+all five covers unreached.
 
 Output merger
 ~~~~~~~~~~~~~
@@ -1595,15 +1675,40 @@ their only size.
 The harness drives the order FIFO, the direct path and the four lane
 inputs from free inputs, with a free ``tready`` on both outputs. It
 assumes only that entries name built lanes and that events have defined
-kinds. The merger copies sequence numbers and instruments and never
-compares them, so two bits of each serve as marks. Bit *i* of an
-instrument marks watched event *i*, and bit *i* of a sequence number marks
-watched entry *i*. Each mark is used at most once after reset, every other
-field is free, and a marked event is never a mass acknowledgement, whose
-report drops the instrument. The channel counters run on a gated clock,
-which the engines cannot take, so the proof script clocks them with the
-engine clock. Their flops load only on a step, and no property reads
-``channel_seq``.
+kinds, which are every kind up to ``EVT_IMPLIED_TOP``. The merger copies
+sequence numbers and instruments and never compares them, so two bits of
+each serve as marks. Bit *i* of an instrument marks watched event *i*, and
+bit *i* of a sequence number marks watched entry *i*. Each mark is used at
+most once after reset, every other field is free, and a marked event is
+never a mass acknowledgement, whose report drops the instrument. The
+market-data beat of an implied top carries bits 10:1 of its pair where
+other updates carry the instrument, so every implied top event repeats its
+instrument bits 1:0 in bits 2:1 of the instrument of both of its tops. Its
+marks then leave at the place of any other mark, and both ends of the pair
+are watched. The channel counters run on a gated clock, which the engines
+cannot take, so the proof script clocks them with the engine clock. Their
+flops load only on a step, and no property reads ``channel_seq``.
+
+Three scripts run the harness, each with the group of properties that a
+parameter of the harness selects, because abc PDR did not finish all of
+them together within ``FORMAL_TIMEOUT``. The following table gives the
+scripts.
+
+.. table:: Output merger proofs
+
+   =================== ==================== =================================
+   Script              Parameter            Properties
+   =================== ==================== =================================
+   ``merger``          ``CHECK_ORDER``      Drain, entries and beat order
+   ``merger_types``    ``CHECK_TYPES``      Beat types and implied flags
+   ``merger_progress`` ``CHECK_PROGRESS``   Wait of the drain
+   =================== ==================== =================================
+
+In ``merger_types`` a marked event also repeats its kind in bits 5:2 of
+its instrument, so the type and flags of each marked beat are checked
+against the kind of its own event with no copy of the kind in the harness.
+``merger_progress`` reads no beat, and its script removes the channel
+counters together with the beats.
 
 The proof splits the drain where an event is taken from its source. The
 following table gives the properties and the checker assertions that
@@ -1631,6 +1736,12 @@ state them in simulation.
    sequence number of the entry it was taken under, and
    no beat of an event taken later leaves on the same
    channel before it
+   Each beat has the type that its event kind is due, a    ``a_report_due``,
+   fill report or trade carries the implied flag exactly   ``a_md_due``
+   when its event is implied, and an implied top leaves
+   in a beat of type 6 with both of its tops
+   While both ports take beats, the next event of the      ``a_take_progress``
+   source being drained waits at most three cycles
    ======================================================= ==============================
 
 Together these give the order at the ports. The router writes one entry
@@ -1642,21 +1753,51 @@ each channel therefore leave in sequence order, and inside a message in
 drain order, with none lost or repeated. The four parts hold for any input
 stream, so the harness needs no model of the end marks.
 
-The proof leaves out the channel numbers, the beat fields other than the
-marks, the order of the two reports of a fill, the counter strobes, the
-idle flag and progress (a stalled drain breaks no property). The unit
-tests check the fields, the numbers and the strobes against the
-reference.
+With both ports ready, a take waits only for room in a channel queue. A
+report queue full of fills frees an entry once the second report of its
+oldest fill has left, so the drain can wait three cycles. A bound of two
+cycles failed at step 11 in a bounded run.
 
-The proof is unbounded. The abc PDR engine proves all 32 assertions of
-the harness. One run of the script took 8 minutes of processor time (11
-minutes of wall time on the shared build machine under heavy load),
-which is more than the other proofs, because the drain of five sources
-and the pair order of both channels are proved together.
-As checks that the proof can fail, two faults were placed in copies of
-``hsm_out_merger`` and run in bounded mode. A pair of events taken across
-an end mark failed at step 5 on the drain rule, and a fill that gives its
-aggressor report only failed at step 8 on the report order.
+The proofs leave out the channel numbers, the beat fields other than the
+marks, kinds and flags, the order of the two reports of a fill, the
+counter strobes and the idle flag. The unit tests check the fields, the
+numbers and the strobes against the reference. The checker also compares
+the whole pair of every implied top, and the aggressor flag and side of
+each beat of an implied fill.
+
+The proofs are unbounded. The abc PDR engine proves the 32 assertions of
+``merger`` in 202 s of processor time, the 10 of ``merger_types`` in 44 s
+and the one of ``merger_progress`` in 2 s, run two at a time on the shared
+build machine. Under heavy load the same run took 288 s, 83 s and 3 s.
+``merger`` takes longest because the drain of five sources and the pair
+order of both channels are proved together. As checks that the proofs can
+fail, faults were placed in copies of ``hsm_out_merger`` and run in
+bounded mode. The following table gives each fault with the property that
+failed first.
+
+.. table:: Faults of the output merger proofs
+
+   ============================================= ======================== ====
+   Fault                                         Failed property          Step
+   ============================================= ======================== ====
+   A pair of events taken across an end mark     Drain rule               5
+   A fill gives its aggressor report only        Report order             8
+   A take waits for room for two reports         Wait of the drain        11
+   An implied fill report without its implied    Implied flag of a        7
+   flag                                          report
+   An implied fill report of type ``RPT_ACK``    Report type              7
+   An implied trade of type ``MD_LEVEL``         Update type              7
+   An implied trade without its implied flag     Implied flag of an       7
+                                                 update
+   The second top of an implied top update       Both tops of an          7
+   dropped                                       implied top
+   ============================================= ======================== ====
+
+In the unit test ``merger_implied_1`` the wait fault failed
+``a_take_progress``. A trade of an implied fill that takes the side of its
+own order, a second top that loses its quantity and an implied report that
+loses its aggressor flag failed ``a_md_due``, ``a_md_due`` and
+``a_report_due``.
 
 Gate-Level Simulation
 =====================
@@ -1826,6 +1967,12 @@ lanes. The following table gives these runs on the release tree.
    long_auction_random_s5   190,061  3,241     1,704      5,178    280,390 225,575
    ======================== ======== ========= ========== ======== ======= =======
 
+All five pass with the counts above, as do the other seven runs of
+``make test-long``. The counts equal those of the tree before the last
+round of RTL changes.
+
+Continuous Integration
+======================
 
 ``make ci`` checks that its tools are on the path and then runs lint,
 elaboration, the tests, coverage, the proofs and the mutants side by side,
@@ -1954,10 +2101,3 @@ the run was stopped during its mutant step. The separate sessions were
 added because of it. The proof margin of run B was measured while the
 machine carried less outside load, and the wall times of every step still
 depend on that load.
-=======
-All five pass with the counts above, as do the other seven runs of
-``make test-long``. The counts equal those of the tree before the last
-round of RTL changes.
-
-Continuous Integration
-======================
