@@ -178,15 +178,10 @@ module hsm_implied
     end
   end
 
-  // Changes by instrument, one flag per port, formed by the slot of that
-  // instrument and read by the slots that hold it as a source. The flags
-  // stay in their slots until the next cycle, so the marks follow one cycle
-  // after the book copy and the reduction over the slots is made there.
-  logic [        SLOTS-1:0] own_best_hit;
-  logic [        SLOTS-1:0] own_write_hit;
-  logic [        SLOTS-1:0] best_changed;
-  logic [        SLOTS-1:0] write_changed;
-  logic [        SLOTS-1:0] read_changed;
+  // ==========================================================================
+  // Own sides
+  // ==========================================================================
+
   logic                     best_change;
   logic                     write_change;
   logic                     read_change;
@@ -194,28 +189,43 @@ module hsm_implied
   logic [LOCAL_INSTR_W-1:0] write_change_instr;
   logic [LOCAL_INSTR_W-1:0] read_change_instr;
   logic                     own_change         [SLOTS];
+  logic [        SLOTS-1:0] unknown_set;
 
-  assign best_change  = |best_changed;
-  assign write_change = |write_changed;
-  assign read_change  = |read_changed;
-
-  always_ff @(posedge clk) begin
-    if (|own_best_hit) begin
-      best_change_instr <= best_bus_instr;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (|own_write_hit) begin
-      write_change_instr <= book.write_instr;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_pending) begin
-      read_change_instr <= read_pending_instr;
-    end
-  end
+  hsm_implied_sides #(
+      .SLOTS(SLOTS)
+  ) u_sides (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .best_bus          (best_bus),
+      .best_bus_instr    (best_bus_instr),
+      .best_bus_side     (best_bus_side),
+      .best_bus_value    (best_bus_value),
+      .book_write        (book.write),
+      .book_write_instr  (book.write_instr),
+      .book_write_side   (book.write_side),
+      .book_write_level  (book.write_level),
+      .book_write_visible(book.write_entry.visible),
+      .book_read_visible (book.read_entry.visible),
+      .read_pending      (read_pending),
+      .read_pending_instr(read_pending_instr),
+      .read_pending_side (read_pending_side),
+      .read_pending_level(read_pending_level),
+      .slot_used         (slot_used),
+      .slot_local        (slot_local),
+      .slot_init         (slot_init),
+      .unknown_set       (unknown_set),
+      .best              (best),
+      .best_known        (best_known),
+      .total_known       (total_known),
+      .total             (total),
+      .own_change        (own_change),
+      .best_change       (best_change),
+      .write_change      (write_change),
+      .read_change       (read_change),
+      .best_change_instr (best_change_instr),
+      .write_change_instr(write_change_instr),
+      .read_change_instr (read_change_instr)
+  );
 
   // ==========================================================================
   // Slots
@@ -225,17 +235,11 @@ module hsm_implied
   logic [SLOTS-1:0] own_next;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-    logic own_best;
-    logic own_write;
-    logic own_read;
     logic own_phase;
     logic open_next;
     logic free_now;
     logic link_add;
     logic link_index;
-    logic side_changed[2];
-    logic own_changed;
-    logic unknown_set;
     logic link_match[LINKS];
     logic drop_q[LINKS];
     logic link_drop[LINKS];
@@ -247,9 +251,6 @@ module hsm_implied
     logic own_set[LINKS];
     logic own_mark_next;
 
-    assign own_best = slot_used[s] && best_bus && (best_bus_instr == slot_local[s]);
-    assign own_write = slot_used[s] && book.write && (book.write_instr == slot_local[s]);
-    assign own_read = slot_used[s] && read_pending && (read_pending_instr == slot_local[s]);
     assign own_phase = port.phase_write && (port.phase_instr == slot_local[s]);
     assign open_next = own_phase ? port.phase_open : slot_open[s];
 
@@ -458,7 +459,7 @@ module hsm_implied
     assign touched[s] = link_mark[s][0] || link_mark[s][1];
 
     // A change of activity leaves the own sides to be fetched
-    assign unknown_set = (link_valid[s][0] && (active_next[0] != link_active[s][0])) ||
+    assign unknown_set[s] = (link_valid[s][0] && (active_next[0] != link_active[s][0])) ||
         (link_valid[s][1] && (active_next[1] != link_active[s][1]));
 
     // Ties of two relations go to the spread with the lower instrument
@@ -473,131 +474,6 @@ module hsm_implied
     always_ff @(posedge clk) begin
       if (link_add && link_valid[s][held]) begin
         prefer_second[s] <= link_index ? !held_lower : held_lower;
-      end
-    end
-
-    // Own sides
-    for (genvar d = 0; d < 2; d++) begin : g_side
-      logic                best_hit;
-      logic                write_hit;
-      logic                read_hit;
-      logic                same_best;
-      best_t               best_next;
-      logic                best_known_next;
-      logic                total_known_next;
-      logic  [TOTAL_W-1:0] total_next;
-      logic                best_moved;
-      logic                write_at_best;
-      logic                read_at_best;
-      logic                total_changed;
-
-      assign best_hit = own_best && (best_bus_side == 1'(d));
-      assign best_next = best_hit ? best_bus_value : best[s][d];
-      assign same_best = best_known[s][d] && (best[s][d].valid == best_bus_value.valid) &&
-          (!best_bus_value.valid || (best[s][d].level == best_bus_value.level));
-
-      // Level compares with the old and the new best, picked by the hit
-      assign write_at_best = best_hit ?
-          (best_bus_value.valid && (book.write_level == best_bus_value.level)) :
-          (best[s][d].valid && (book.write_level == best[s][d].level));
-      assign read_at_best = best_hit ?
-          (best_bus_value.valid && (read_pending_level == best_bus_value.level)) :
-          (best[s][d].valid && (read_pending_level == best[s][d].level));
-      assign write_hit = own_write && (book.write_side == 1'(d)) && write_at_best;
-      assign read_hit = own_read && (read_pending_side == 1'(d)) && read_at_best;
-
-      always_comb begin
-        total_next       = total[s][d];
-        total_known_next = total_known[s][d];
-        best_known_next  = best_known[s][d] || best_hit;
-        if (best_hit) begin
-          total_known_next = !best_bus_value.valid || (same_best && total_known[s][d]);
-          if (!best_bus_value.valid) begin
-            total_next = '0;
-          end
-        end
-        if (write_hit) begin
-          total_next       = book.write_entry.visible;
-          total_known_next = 1'b1;
-        end else if (read_hit) begin
-          total_next       = book.read_entry.visible;
-          total_known_next = 1'b1;
-        end
-        if (unknown_set || slot_init[s]) begin
-          best_known_next  = 1'b0;
-          total_known_next = 1'b0;
-        end
-      end
-
-      // Each candidate total is compared with the register before the hits
-      // pick one, to keep the 32-bit compare off the hit path
-      assign best_moved = best_hit && ((best_bus_value.valid != best[s][d].valid) ||
-                                       (best_bus_value.valid &&
-                                        (best_bus_value.level != best[s][d].level)));
-
-      always_comb begin
-        if (write_hit) begin
-          total_changed = book.write_entry.visible != total[s][d];
-        end else if (read_hit) begin
-          total_changed = book.read_entry.visible != total[s][d];
-        end else begin
-          total_changed = best_hit && !best_bus_value.valid && (total[s][d] != '0);
-        end
-      end
-
-      assign side_changed[d] = best_moved || total_changed;
-
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          best[s][d] <= '0;
-        end else if (slot_init[s] || (best_hit && (best_bus_value != best[s][d]))) begin
-          best[s][d] <= slot_init[s] ? '0 : best_next;
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          total[s][d] <= '0;
-        end else if (slot_init[s] || total_changed) begin
-          total[s][d] <= slot_init[s] ? '0 : total_next;
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          best_known[s][d]  <= 1'b0;
-          total_known[s][d] <= 1'b0;
-        end else if ((best_known_next != best_known[s][d]) ||
-                     (total_known_next != total_known[s][d])) begin
-          best_known[s][d]  <= best_known_next;
-          total_known[s][d] <= total_known_next;
-        end
-      end
-    end
-
-    assign own_changed = slot_used[s] && (side_changed[0] || side_changed[1]);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        own_change[s] <= 1'b0;
-      end else if (own_change[s] != own_changed) begin
-        own_change[s] <= own_changed;
-      end
-    end
-    assign own_best_hit[s]  = own_best;
-    assign own_write_hit[s] = own_write;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        best_changed[s]  <= 1'b0;
-        write_changed[s] <= 1'b0;
-        read_changed[s]  <= 1'b0;
-      end else if ((best_changed[s] != (own_best && own_changed)) ||
-                   (write_changed[s] != (own_write && own_changed)) ||
-                   (read_changed[s] != (own_read && own_changed))) begin
-        best_changed[s]  <= own_best && own_changed;
-        write_changed[s] <= own_write && own_changed;
-        read_changed[s]  <= own_read && own_changed;
       end
     end
 
