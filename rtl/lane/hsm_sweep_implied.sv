@@ -49,7 +49,6 @@ module hsm_sweep_implied
     S_DONE
   } state_e;
 
-  localparam logic [LANE_W-1:0] LANE_ID = LANE_W'(LANE);
   localparam int A = 0;
   localparam int B = 1;
   localparam int WAIT_W = $clog2(CAND_LATENCY + 1);
@@ -72,16 +71,12 @@ module hsm_sweep_implied
   logic stale, stale_n;
 
   // Source levels and head records
-  level_t level[2], level_n[2];
-  logic [SLOT_W-1:0] head[2], head_n[2];
-  record_t rec[2], rec_n[2];
-  logic [QTY_W-1:0] hidden[2];
+  level_t level[2];
+  logic [SLOT_W-1:0] head[2];
+  record_t rec[2];
   logic whole[2];
   logic tail[2];
   logic same_firm[2];
-  logic fits[2], fits_n[2];
-  logic a_at_most_b, a_at_most_b_n;
-  logic b_at_most_a, b_at_most_a_n;
   logic [1:0] level_ok, level_ok_n;
   logic [1:0] record_ok, record_ok_n;
   logic [1:0] level_fetch, level_fetch_n;
@@ -102,13 +97,7 @@ module hsm_sweep_implied
   logic [SLOT_W-1:0] old_tail[2];
   logic [QTY_W-1:0] new_open[2];
   logic [QTY_W-1:0] new_visible[2];
-  logic [QTY_W-1:0] refresh_add[2];
   logic [1:0] refresh_due, refresh_due_n;
-
-  // Fill event fields
-  logic [QTY_W-1:0] fill_qty;
-  logic [SESSION_W-1:0] fill_session[2];
-  logic [QTY_W-1:0] fill_leaves[2];
 
   // ==========================================================================
   // Helpers
@@ -121,8 +110,6 @@ module hsm_sweep_implied
   logic fill_step;
   logic cancel_step[2];
   logic prep;
-  logic capture_level[2];
-  logic capture_record[2];
   logic jobs_idle;
   logic records_idle;
   logic fetching;
@@ -130,7 +117,6 @@ module hsm_sweep_implied
   logic stp_hit;
   logic used[2];
   logic [QTY_W-1:0] qty;
-  logic [QTY_W-1:0] refresh[2];
   logic [1:0] level_issue;
   logic [1:0] record_issue;
   logic [1:0] best_issue;
@@ -146,6 +132,8 @@ module hsm_sweep_implied
   logic cand_ok;
   logic current;
   logic [INSTR_W-1:0] cand_spread;
+  event_t fill_event;
+  event_t cancel_event;
   logic held;
   event_t held_event;
   logic flush;
@@ -153,34 +141,10 @@ module hsm_sweep_implied
   logic [TOTAL_W-1:0] level_visible[2];
   state_e after_fill;
   state_e after_cancel;
-  record_t rd;
-  level_t lv;
-
-  assign rd = store.read_record;
-  assign lv = ladder.read_entry;
 
   function automatic logic better(logic aggressor_side, logic [LEVEL_W-1:0] a,
                                   logic [LEVEL_W-1:0] b);
     return (aggressor_side == SIDE_BUY) ? (a < b) : (a > b);
-  endfunction
-
-  function automatic order_id_t resting_id(logic [SLOT_W-1:0] slot, logic [GEN_W-1:0] gen);
-    return '{transient: 1'b0, lane: LANE_ID, slot: slot, gen: gen};
-  endfunction
-
-  // Fill report of one source head, from what the fill step kept of it
-  function automatic event_t source_fill(logic s);
-    event_t e;
-    e            = '0;
-    e.kind       = EVT_IMPLIED;
-    e.side       = source[s].side;
-    e.instrument = source[s].instrument;
-    e.session    = fill_session[s];
-    e.order_id   = resting_id(old_slot[s], old_gen[s]);
-    e.quantity   = TOTAL_W'(fill_qty);
-    e.leaves     = fill_leaves[s];
-    e.price      = source_price[s];
-    return e;
   endfunction
 
   assign trusted = cand_wait == '0;
@@ -204,16 +168,6 @@ module hsm_sweep_implied
                                   S_CANCEL_B, S_EMPTY_A, S_EMPTY_B};
   assign ready = (record_ok == 2'b11) && !price_due && records_idle;
   assign stp_hit = (sweep.stp != STP_NONE) && (same_firm[A] || same_firm[B]);
-
-  // The smallest of the two shown parts and the remaining quantity, from
-  // compares taken when the records were captured
-  assign used[A] = fits[A] && a_at_most_b;
-  assign used[B] = fits[B] && b_at_most_a;
-  assign qty = used[A] ? rec[A].visible : used[B] ? rec[B].visible : remaining;
-
-  for (genvar s = 0; s < 2; s++) begin : g_refresh
-    assign refresh[s] = min_qty(rec[s].display, hidden[s]);
-  end
 
   // A head used up whole with others behind it hands over to the next
   // order, whose record no write of this fill changes but its prev link.
@@ -249,12 +203,47 @@ module hsm_sweep_implied
   assign level_hold = refresh_due;
 
   // ==========================================================================
-  // Level events at the end of a run
+  // Source levels and head records
   // ==========================================================================
 
-  for (genvar s = 0; s < 2; s++) begin : g_visible
-    assign level_visible[s] = level_n[s].visible;
-  end
+  hsm_sweep_implied_heads #(
+      .LANE(LANE)
+  ) u_heads (
+      .clk         (clk),
+      .level_due   (level_due),
+      .record_due  (record_due),
+      .read_entry  (ladder.read_entry),
+      .read_record (store.read_record),
+      .remaining   (remaining),
+      .firm        (sweep.firm),
+      .refresh_due (refresh_due),
+      .prep        (prep),
+      .fill_step   (fill_step),
+      .cancel_step (cancel_step),
+      .current     (current),
+      .source      (source),
+      .source_price(source_price),
+      .level       (level),
+      .head        (head),
+      .rec         (rec),
+      .whole       (whole),
+      .tail        (tail),
+      .same_firm   (same_firm),
+      .used        (used),
+      .qty         (qty),
+      .visible_next(level_visible),
+      .old_slot    (old_slot),
+      .old_gen     (old_gen),
+      .old_tail    (old_tail),
+      .new_open    (new_open),
+      .new_visible (new_visible),
+      .fill_event  (fill_event),
+      .cancel_event(cancel_event)
+  );
+
+  // ==========================================================================
+  // Level events at the end of a run
+  // ==========================================================================
 
   hsm_sweep_implied_held u_held (
       .clk         (clk),
@@ -350,12 +339,6 @@ module hsm_sweep_implied
     price_due_n    = 1'b0;
     cancelling_n   = cancelling;
     stale_n        = stale;
-    level_n        = level;
-    head_n         = head;
-    rec_n          = rec;
-    fits_n         = fits;
-    a_at_most_b_n  = a_at_most_b;
-    b_at_most_a_n  = b_at_most_a;
     level_ok_n     = level_ok;
     record_ok_n    = record_ok;
     level_fetch_n  = level_fetch & ~level_issue;
@@ -372,8 +355,6 @@ module hsm_sweep_implied
     cancel_step    = '{default: 1'b0};
     level_change   = '0;
     prep           = 1'b0;
-    capture_level  = '{default: 1'b0};
-    capture_record = '{default: 1'b0};
     remaining_load = 1'b0;
     remaining_next = remaining - qty;
     stop_set       = 1'b0;
@@ -395,31 +376,10 @@ module hsm_sweep_implied
 
     for (int s = 0; s < 2; s++) begin
       if (level_due[s]) begin
-        capture_level[s] = 1'b1;
-        level_n[s]       = lv;
-        head_n[s]        = lv.head;
-        level_ok_n[s]    = 1'b1;
+        level_ok_n[s] = 1'b1;
       end
       if (record_due[s]) begin
-        capture_record[s] = 1'b1;
-        rec_n[s]          = rd;
-        record_ok_n[s]    = 1'b1;
-        fits_n[s]         = rd.visible <= remaining;
-      end
-    end
-    if (record_due[A]) begin
-      a_at_most_b_n = rd.visible <= rec[B].visible;
-      b_at_most_a_n = rec[B].visible <= rd.visible;
-    end else if (record_due[B]) begin
-      a_at_most_b_n = rec[A].visible <= rd.visible;
-      b_at_most_a_n = rd.visible <= rec[A].visible;
-    end
-
-    // The new shown part of an iceberg joins its level a cycle after the fill
-    for (int s = 0; s < 2; s++) begin
-      if (refresh_due[s]) begin
-        level_n[s].visible = total_plus(level[s].visible, refresh_add[s]);
-        level_n[s].hidden  = total_minus(level[s].hidden, refresh_add[s]);
+        record_ok_n[s] = 1'b1;
       end
     end
 
@@ -476,12 +436,8 @@ module hsm_sweep_implied
       // real fills changed the remaining quantity since
       S_FILL: begin
         if (ready && stale) begin
-          prep          = 1'b1;
-          stale_n       = 1'b0;
-          fits_n[A]     = rec[A].visible <= remaining;
-          fits_n[B]     = rec[B].visible <= remaining;
-          a_at_most_b_n = rec[A].visible <= rec[B].visible;
-          b_at_most_a_n = rec[B].visible <= rec[A].visible;
+          prep    = 1'b1;
+          stale_n = 1'b0;
         end else if (ready && stp_hit) begin
           if (sweep.stp == STP_AGGRESSOR) begin
             stop_set = 1'b1;
@@ -507,12 +463,9 @@ module hsm_sweep_implied
           evt.price      = implied_price;
           evt.client_id  = sweep.client_id;
           for (int s = 0; s < 2; s++) begin
-            level_n[s].visible = total_minus(level[s].visible, qty);
-            job_level_set[s]   = 1'b1;
+            job_level_set[s] = 1'b1;
             if (!used[s]) begin
-              rec_n[s].open    = rec[s].open - qty;
-              rec_n[s].visible = rec[s].visible - qty;
-              job_qty_set[s]   = 1'b1;
+              job_qty_set[s] = 1'b1;
             end else if (whole[s] && tail[s]) begin
               job_free_set[s]  = 1'b1;
               job_level_set[s] = 1'b0;
@@ -523,8 +476,6 @@ module hsm_sweep_implied
             end else if (whole[s]) begin
               job_free_set[s] = 1'b1;
               job_link_set[s] = 1'b1;
-              head_n[s]       = rec[s].next;
-              level_n[s].head = rec[s].next;
               record_ok_n[s]  = 1'b0;
             end else if (tail[s]) begin
               // Iceberg alone at its level, shown again in place
@@ -537,9 +488,6 @@ module hsm_sweep_implied
               job_head_set[s]  = 1'b1;
               job_link_set[s]  = 1'b1;
               refresh_due_n[s] = 1'b1;
-              head_n[s]        = rec[s].next;
-              level_n[s].head  = rec[s].next;
-              level_n[s].tail  = head[s];
               record_ok_n[s]   = 1'b0;
             end
           end
@@ -550,7 +498,7 @@ module hsm_sweep_implied
       S_SOURCE_A, S_SOURCE_B: begin
         if (go) begin
           emit = 1'b1;
-          evt  = source_fill(current);
+          evt  = fill_event;
           if (state == S_SOURCE_A) begin
             state_n = S_SOURCE_B;
           end else if (emptied[A]) begin
@@ -572,20 +520,7 @@ module hsm_sweep_implied
           cancel_step[current] = 1'b1;
           level_change[current] = 1'b1;
           emit = 1'b1;
-          evt = order_event(
-            EVT_CANCELLED,
-            CXL_STP_RESTING,
-            source[current].side,
-            source[current].instrument,
-            rec[current].session,
-            resting_id(
-              head[current], rec[current].gen
-            ),
-            rec[current].open,
-            '0
-          );
-          level_n[current].visible = total_minus(level[current].visible, rec[current].visible);
-          level_n[current].hidden = total_minus(level[current].hidden, hidden[current]);
+          evt = cancel_event;
           job_free_set[current] = 1'b1;
           record_ok_n[current] = 1'b0;
           if (tail[current]) begin
@@ -596,8 +531,6 @@ module hsm_sweep_implied
           end else begin
             job_level_set[current] = 1'b1;
             job_link_set[current]  = 1'b1;
-            head_n[current]        = rec[current].next;
-            level_n[current].head  = rec[current].next;
             if (!current && same_firm[B]) begin
               state_n = S_CANCEL_B;
             end else begin
@@ -762,76 +695,6 @@ module hsm_sweep_implied
       for (int s = 0; s < 2; s++) begin
         source_price[s] <= source[s].base + PRICE_W'(source[s].level);
       end
-    end
-  end
-
-  // Source levels, heads and head records
-  for (genvar s = 0; s < 2; s++) begin : g_source
-    always_ff @(posedge clk) begin
-      if (capture_level[s] || fill_step || cancel_step[s] || refresh_due[s]) begin
-        level[s] <= level_n[s];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (capture_level[s] || fill_step || cancel_step[s]) begin
-        head[s] <= head_n[s];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (capture_record[s] || fill_step) begin
-        rec[s] <= rec_n[s];
-      end
-    end
-
-    // The fill decisions are taken from the RAM word into flops
-    always_ff @(posedge clk) begin
-      if (capture_record[s]) begin
-        hidden[s]    <= rd.open - rd.visible;
-        whole[s]     <= rd.visible == rd.open;
-        tail[s]      <= rd.next == head[s];
-        same_firm[s] <= rd.firm == sweep.firm;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (capture_record[s] || prep) begin
-        fits[s] <= fits_n[s];
-      end
-    end
-
-    // What the left-over writes and the events of the fill need of the
-    // head, which the next head read overwrites
-    always_ff @(posedge clk) begin
-      if (fill_step || cancel_step[s]) begin
-        old_slot[s] <= head[s];
-        old_gen[s]  <= rec[s].gen;
-        old_tail[s] <= level[s].tail;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (fill_step) begin
-        new_open[s]     <= used[s] ? hidden[s] : rec[s].open - qty;
-        new_visible[s]  <= used[s] ? refresh[s] : rec[s].visible - qty;
-        refresh_add[s]  <= refresh[s];
-        fill_session[s] <= rec[s].session;
-        fill_leaves[s]  <= rec[s].open - qty;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (capture_record[A] || capture_record[B] || prep) begin
-      a_at_most_b <= a_at_most_b_n;
-      b_at_most_a <= b_at_most_a_n;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fill_step) begin
-      fill_qty <= qty;
     end
   end
 

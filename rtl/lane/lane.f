@@ -13,11 +13,13 @@ rtl/lane/hsm_price_ladder.sv
 rtl/lane/hsm_implied_config.sv
 rtl/lane/hsm_implied_look.sv
 rtl/lane/hsm_implied_tops.sv
+rtl/lane/hsm_implied_sides.sv
 rtl/lane/hsm_implied.sv
 rtl/lane/hsm_sweep_fok.sv
 rtl/lane/hsm_sweep_fok_check.sv
 rtl/lane/hsm_sweep_implied_port.sv
 rtl/lane/hsm_sweep_implied_held.sv
+rtl/lane/hsm_sweep_implied_heads.sv
 rtl/lane/hsm_sweep_implied.sv
 rtl/lane/hsm_sweep_hand_off.sv
 rtl/lane/hsm_sweep.sv

@@ -15,6 +15,7 @@ rtl/lane/hsm_sweep_fok.sv
 rtl/lane/hsm_sweep_fok_check.sv
 rtl/lane/hsm_sweep_implied_port.sv
 rtl/lane/hsm_sweep_implied_held.sv
+rtl/lane/hsm_sweep_implied_heads.sv
 rtl/lane/hsm_sweep_implied.sv
 rtl/lane/hsm_sweep_hand_off.sv
 rtl/lane/hsm_sweep.sv
