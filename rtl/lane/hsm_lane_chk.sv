@@ -56,7 +56,7 @@ module hsm_lane_chk
     input logic book_write,
     input logic [3:0] queue_count,
     input logic queue_push,
-    input logic queue_pop,
+    input logic queue_accept,
     input logic [3:0] queue_ahead,
     input logic queue_behind,
     input logic step_go
@@ -183,14 +183,9 @@ module hsm_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 4'(QUEUE_DEPTH))
   else $error("event queue holds %0d entries", queue_count);
 
-  a_queue_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      queue_push && !queue_pop |-> queue_count < 4'(QUEUE_DEPTH))
+  a_queue_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_accept)
   else $error("event pushed into a full queue");
-
-  a_queue_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count != '0)
-  else $error("event popped from an empty queue");
 
   a_queue_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) queue_ahead <= queue_count)

@@ -152,9 +152,10 @@ module hsm_matcher
   logic                        behind;
   logic    [QUEUE_COUNT_W-1:0] ahead;
   logic                        step_turn;
-  queued_t                     queue         [QUEUE_DEPTH];
-  logic    [      QUEUE_W-1:0] queue_head;
-  logic    [      QUEUE_W-1:0] queue_tail;
+  queued_t                     queue_out;
+  logic                        queue_valid;
+  logic                        queue_ready;
+  logic                        queue_accept;
   logic    [QUEUE_COUNT_W-1:0] queue_count;
   logic    [QUEUE_COUNT_W-1:0] queue_count_n;
   logic                        queue_push;
@@ -177,28 +178,31 @@ module hsm_matcher
 
   assign step_turn = behind && (ahead == '0);
   assign queue_push = item_valid && ((queue_count != '0) || behind);
-  assign queue_pop = (queue_count != '0) && !step_turn && out_room;
+  assign queue_ready = !step_turn && out_room;
+  assign queue_pop = queue_valid && queue_ready;
 
-  always_ff @(posedge clk) begin
-    if (queue_push) begin
-      queue[queue_tail] <= item;
-    end
-  end
+  hsm_fifo_flop #(
+      .WIDTH  ($bits(queued_t)),
+      .DEPTH  (QUEUE_DEPTH),
+      .COUNT_W(QUEUE_COUNT_W)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (queue_push),
+      .in_ready (queue_accept),
+      .in_data  (item),
+      .out_valid(queue_valid),
+      .out_ready(queue_ready),
+      .out_data (queue_out),
+      .count    (queue_count)
+  );
 
   assign queue_count_n = queue_count + QUEUE_COUNT_W'(queue_push) - QUEUE_COUNT_W'(queue_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      queue_head  <= '0;
-      queue_tail  <= '0;
-      queue_count <= '0;
-      queue_room  <= 1'b1;
+      queue_room <= 1'b1;
     end else begin
-      if (queue_push || queue_pop) begin
-        queue_head  <= queue_head + QUEUE_W'(queue_pop);
-        queue_tail  <= queue_tail + QUEUE_W'(queue_push);
-        queue_count <= queue_count_n;
-      end
       if (queue_room != (queue_count_n <= QUEUE_COUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE))) begin
         queue_room <= queue_count_n <= QUEUE_COUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
       end
@@ -233,11 +237,11 @@ module hsm_matcher
       new_evt      = implied.tops_evt;
       end_now      = implied.tops_done;
       end_now_last = 1'b1;
-    end else if (queue_count != '0) begin
-      new_valid    = queue_pop && queue[queue_head].evt_valid;
-      new_evt      = queue[queue_head].evt;
-      end_now      = queue_pop && queue[queue_head].end_cmd;
-      end_now_last = queue[queue_head].end_last;
+    end else if (queue_valid) begin
+      new_valid    = queue_pop && queue_out.evt_valid;
+      new_evt      = queue_out.evt;
+      end_now      = queue_pop && queue_out.end_cmd;
+      end_now_last = queue_out.end_last;
     end else begin
       new_valid    = item.evt_valid && !behind;
       new_evt      = item.evt;
