@@ -18,48 +18,53 @@ lists its units.
 
 .. table:: Units of hsm_lane
 
-   ========================== ================================================
-   Unit                       Job
-   ========================== ================================================
-   ``hsm_matcher``            Event queue and hold, trailing stage, engine and
-                              book mux instances
-   ``hsm_matcher_command``    Command sequencing, adds and rests, phase
-                              commands, tops check and tops step
-   ``hsm_matcher_aggressor``  Aggressor registers, rest values and sweep
-                              request
-   ``hsm_sweep``              Price-time sweep of the opposite side
-   ``hsm_sweep_fok_check``    FOK pre-check steps
-   ``hsm_sweep_fok``          Level totals and record sums of the FOK pre-check
-   ``hsm_sweep_hand_off``     Book ports of the sweep handed to the implied
-                              fill engine
-   ``hsm_sweep_implied``      Implied fills: candidate, heads, fill decision
-                              and events
-   ``hsm_sweep_implied_port`` Head reads, record jobs and level writes of
-                              implied fills
-   ``hsm_sweep_implied_held`` Level events of source levels held to the end
-                              of an implied run
-   ``hsm_cancel``             Cancel, replace and mass cancel
-   ``hsm_uncross``            Uncross: price search hand-off, level and record
-                              read requests, registers
-   ``hsm_uncross_engine``     Uncross steps: occupancy rows, auction event and
-                              allocation, book requests
-   ``hsm_uncross_gather``     Level totals of the uncross, one quad a cycle
-   ``hsm_auction``            Uncross price search (see the auction unit
-                              specification)
-   ``hsm_lane_book_mux``      Sharing of the book ports between the three
-                              engines
-   ``hsm_implied``            Relation copy, phase flags, best-level copies,
-                              implied candidates and tops step
-   ``hsm_implied_config``     Relation writes and slot allocation
-   ``hsm_implied_look``       Candidate selects for the command engine and
-                              the sweep
-   ``hsm_implied_tops``       Fetches and publication of implied tops
-   ``hsm_order_store``        Record banks, slot valid flags, free-slot queue
-   ``hsm_price_ladder``       Level banks, occupancy bitmaps, best prices,
-                              instrument table copy
-   ``hsm_lane_bank``          One RAM bank with its write queue and read merge
-   ``hsm_free_queue``         FIFO of freed slots
-   ========================== ================================================
+   ============================ ================================================
+   Unit                         Job
+   ============================ ================================================
+   ``hsm_matcher``              Event queue and hold, trailing stage, engine and
+                                book mux instances
+   ``hsm_matcher_command``      Command sequencing, adds and rests, phase
+                                commands, tops check and tops step
+   ``hsm_matcher_aggressor``    Aggressor registers, rest values and sweep
+                                request
+   ``hsm_sweep``                Price-time sweep of the opposite side
+   ``hsm_sweep_fok_check``      FOK pre-check steps
+   ``hsm_sweep_fok``            Level totals and record sums of the FOK pre-check
+   ``hsm_sweep_hand_off``       Book ports of the sweep handed to the implied
+                                fill engine
+   ``hsm_sweep_implied``        Implied fills: candidate, run and fill
+                                decision, events
+   ``hsm_sweep_implied_heads``  Source levels and head records of implied
+                                fills, fill and cancel steps
+   ``hsm_sweep_implied_port``   Head reads, record jobs and level writes of
+                                implied fills
+   ``hsm_sweep_implied_held``   Level events of source levels held to the end
+                                of an implied run
+   ``hsm_cancel``               Cancel, replace and mass cancel
+   ``hsm_uncross``              Uncross: price search hand-off, level and record
+                                read requests, registers
+   ``hsm_uncross_engine``       Uncross steps: occupancy rows, auction event and
+                                allocation, book requests
+   ``hsm_uncross_gather``       Level totals of the uncross, one quad a cycle
+   ``hsm_auction``              Uncross price search (see the auction unit
+                                specification)
+   ``hsm_lane_book_mux``        Sharing of the book ports between the three
+                                engines
+   ``hsm_implied``              Relation copy, phase flags, copies of the
+                                source books of each link, implied candidates
+                                and tops step
+   ``hsm_implied_sides``        Best levels and totals of each slot's own
+                                book, change flags
+   ``hsm_implied_config``       Relation writes and slot allocation
+   ``hsm_implied_look``         Candidate selects for the command engine and
+                                the sweep
+   ``hsm_implied_tops``         Fetches and publication of implied tops
+   ``hsm_order_store``          Record banks, slot valid flags, free-slot queue
+   ``hsm_price_ladder``         Level banks, occupancy bitmaps, best prices,
+                                instrument table copy
+   ``hsm_lane_bank``            One RAM bank with its write queue and read merge
+   ``hsm_free_queue``           FIFO of freed slots
+   ============================ ================================================
 
 The engines talk through the lane interfaces ``hsm_store_if``,
 ``hsm_ladder_if``, ``hsm_sweep_if``, ``hsm_cancel_if`` and
@@ -940,15 +945,18 @@ Flops
 -----
 
 Synthesized alone at full size (256 lane instruments, 64 slots) with
-``syn/hsm_unit.sdc``, the unit has 262,090 cells and 37,561 flops. Most of
+``syn/hsm_unit.sdc`` (``make synth SYNTH_UNITS=hsm_implied:4``), the unit
+has 263,440 cells and 37,629 flops. Most of
 the flops hold per-slot copies (source best prices, instrument numbers and
 bases of every link, best-level totals and last published tops), which
 keep 64-way selects out of the candidate and tops paths. The architecture
 plan estimated about 9,300 flops for the totals and last published tops
 alone, which are 9,344 here. The worst path before repair misses the clock
-by 219 ps (a candidate adder) and the layout estimate by 70 ps, on the
-path from ``cand_instr`` and ``cand_side`` to ``cand_source``, which runs
-from port to port within the unit budget (``dv/known_issues.txt``).
+by 249 ps. It runs from the best-price write port of the ladder through the
+match against the 64 slots into the best-level totals, over nets of 37 and
+187 loads that are not buffered before repair (``dv/known_issues.txt``).
+The layout estimate meets by 3 ps, on the path from the registered slot
+match of ``cand_instr`` to ``cand_source``.
 
 Tests
 -----

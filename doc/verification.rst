@@ -1944,7 +1944,15 @@ raised error limit, because Verilator stops at the first ``$error``. Plusargs
 ``+MESSAGES``, ``+READY`` and ``+WATCHDOG`` change the stream length, the
 output ready percentage and the cycle limit, and ``+PHASE_PERCENT`` mixes
 random phase changes into the random stream (5% by default in
-``auction_random``, none elsewhere). The long random runs of
+``auction_random``, none elsewhere). ``+STREAM_SEED`` replays a stream by
+the seed that every run prints. Under Verilator that seed is drawn from the
+generator that also fills the RAM models, so a change of RAM size moves
+every stream there, while the simulator keeps its streams. A stream of
+``auction_random`` whose stimulus shadow book shows fewer uncrosses with
+volume than the floor of one per 400 messages runs on in batches of 256
+messages, at most 2,000 more, before the floor is checked on the model's
+count, because phase changes that leave most instruments in PREOPEN give
+some streams too few uncrosses. The long random runs of
 200,000 messages are listed in ``dv/tests/long.list`` and run by
 ``make test-long`` outside continuous integration. On the release tree all
 five seeds pass, with about 190,000 messages released each (the rest are
