@@ -107,7 +107,7 @@ bind hsm_lane hsm_lane_chk #(
                 ladder.bit_write || ladder.best_write),
     .queue_count(u_matcher.queue_count),
     .queue_push(u_matcher.queue_push),
-    .queue_accept(u_matcher.queue_accept),
+    .queue_accept(u_matcher.u_queue.in_ready),
     .queue_ahead(u_matcher.ahead),
     .queue_behind(u_matcher.behind),
     .step_go(implied.go)

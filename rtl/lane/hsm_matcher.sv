@@ -155,7 +155,6 @@ module hsm_matcher
   queued_t                     queue_out;
   logic                        queue_valid;
   logic                        queue_ready;
-  logic                        queue_accept;
   logic    [QUEUE_COUNT_W-1:0] queue_count;
   logic    [QUEUE_COUNT_W-1:0] queue_count_n;
   logic                        queue_push;
@@ -181,6 +180,7 @@ module hsm_matcher
   assign queue_ready = !step_turn && out_room;
   assign queue_pop = queue_valid && queue_ready;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   hsm_fifo_flop #(
       .WIDTH  ($bits(queued_t)),
       .DEPTH  (QUEUE_DEPTH),
@@ -189,13 +189,14 @@ module hsm_matcher
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (queue_push),
-      .in_ready (queue_accept),
+      .in_ready (),
       .in_data  (item),
       .out_valid(queue_valid),
       .out_ready(queue_ready),
       .out_data (queue_out),
       .count    (queue_count)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign queue_count_n = queue_count + QUEUE_COUNT_W'(queue_push) - QUEUE_COUNT_W'(queue_pop);
 
