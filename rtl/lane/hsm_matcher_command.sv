@@ -494,9 +494,11 @@ module hsm_matcher_command
         end
       end
 
-      // Only instruments in a relation are sent a phase command
+      // Only instruments in a relation are sent a phase command. An end
+      // without an event still pushes a marker, so it waits for go like an
+      // event, or ends back to back would overrun the event reserve.
       S_END_ONLY: begin
-        if (!post_valid && !hold) begin
+        if (go && !post_valid && !hold) begin
           implied.phase_write = cmd.op == CMD_PHASE;
           touch               = cmd.op == CMD_PHASE;
           ending              = 1'b1;
@@ -507,10 +509,10 @@ module hsm_matcher_command
       // Tops step
       // ----------------------------------------------------------------------
 
-      // Decided once the implied unit has seen the trailing stage. A step
-      // waits for the one before it to end.
+      // Decided once the implied unit has seen the trailing stage, and with
+      // go for the end marker. A step waits for the one before it to end.
       S_TOPS_WAIT: begin
-        if (!post_valid && book_settled) begin
+        if (go && !post_valid && book_settled) begin
           if (!implied.dirty) begin
             finish = 1'b1;
           end else if (!tops_behind) begin
