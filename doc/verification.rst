@@ -482,7 +482,7 @@ this tree.
    top_implied_figure_throughput   Release rate of the spread mix on four lanes  pass
    top_implied_figure_hot          Hot strip outright in two spreads             missed
    top_implied_figure_latency      Acknowledgement and first implied fill        pass
-   top_implied_figure_cycles       Cycles of implied fills and of commands with  missed
+   top_implied_figure_cycles       Cycles of implied fills and of commands with  pass
                                    relations
    top_implied_figure_sram         Lane SRAM accesses of adds and cancels with   pass
                                    relations
@@ -490,12 +490,12 @@ this tree.
                                    ``make test-long``, s5 on four lanes
    =============================== ============================================ ========
 
-The two missed figures are listed in ``dv/known_issues.txt``. On this tree
-``make test-long JOBS=3`` ran the five long runs in 402 to 552 s each, and
-all passed. They gave 4,938 to 6,248 implied fills a seed, each equal to
-the model's, among 27,747 to 31,602 fills and about 14,500 phase updates.
-Running all five at once on the 8-core machine beside other simulations
-ran out of memory, so they are run three at a time.
+The missed figure is listed in ``dv/known_issues.txt``. On this tree
+``make test-long`` ran the five long runs, at most two at a time, in 416 to 816 s
+each beside other simulations, and all passed. They gave 4,938 to 6,248
+implied fills a seed, each equal to the model's, among 27,747 to 31,602
+fills and about 14,500 phase updates. Running all five at once on the
+8-core machine beside other simulations ran out of memory.
 
 Session protection and counters
 -------------------------------
