@@ -848,8 +848,8 @@ table gives the map.
    ======= =================== ====== ========== =========================================
    Offset  Name                Access Reset      Fields
    ======= =================== ====== ========== =========================================
-   0x000   ID                  RO     0x48530100 [31:16] block code 0x4853, [15:8] major
-                                                 version 1, [7:0] minor version 0
+   0x000   ID                  RO     0x48530101 [31:16] block code 0x4853, [15:8] major
+                                                 version 1, [7:0] minor version 1
    0x004   CTRL                RW     0          [0] RUN
    0x008   STATUS              RO     ..         [0] IDLE, RUN low and every unit drained;
                                                  [1] JRN_ERROR; [2] JRN_IDLE, the journal

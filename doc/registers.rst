@@ -57,10 +57,11 @@ and the following table gives its fields.
    ======== ============= ======= ==============================================
    31:16    block code    0x4853  Identifies the block
    15:8     major         1       Major version of the register map
-   7:0      minor         0       Minor version of the register map
+   7:0      minor         1       Minor version of the register map
    ======== ============= ======= ==============================================
 
-ID therefore reads 0x48530100 for version 1.0. STATUS reads 1 once every
+ID therefore reads 0x48530101 for version 1.1, the release that adds
+implied spread matching. STATUS reads 1 once every
 unit reports idle after reset. NEXT_SEQ, JRN_COMMIT and JRN_STATUS show
 unit status and read 0 after reset because the units reset their own
 values. STATUS.JRN_IDLE is set while the journal holds no record, buffered

@@ -84,7 +84,7 @@
  * ============================================================================
  */
 
-#define HSM_ID_VALUE                   0x48530100u
+#define HSM_ID_VALUE                   0x48530101u
 #define HSM_ID_BLOCK_MASK              0xFFFF0000u
 #define HSM_ID_BLOCK_SHIFT             16u
 #define HSM_ID_MAJOR_MASK              0x0000FF00u
@@ -93,7 +93,7 @@
 #define HSM_ID_MINOR_SHIFT             0u
 #define HSM_ID_BLOCK_CODE              0x4853u
 #define HSM_ID_MAJOR                   1u
-#define HSM_ID_MINOR                   0u
+#define HSM_ID_MINOR                   1u
 
 #define HSM_CTRL_RUN                   0x00000001u
 

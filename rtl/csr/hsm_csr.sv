@@ -61,7 +61,7 @@ module hsm_csr
   // ID: block code, major and minor version of the register map
   localparam logic [15:0] ID_BLOCK = 16'h4853;
   localparam logic [7:0] ID_MAJOR = 8'd1;
-  localparam logic [7:0] ID_MINOR = 8'd0;
+  localparam logic [7:0] ID_MINOR = 8'd1;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
   localparam logic [QTY_W-1:0] MAX_QUANTITY_RESET = 16'hFFFF;
   localparam int ACTIVITY_W = 3;
