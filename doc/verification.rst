@@ -399,7 +399,7 @@ the list and is tracked as a known issue.
                                 during an all-instruments walk     model's table, every output after
                                 and with the journal held          release
    top_apb_timing_l4            The same on four lanes             as above                          pass
-   top_apb_id                   ID after reset, after a write and  block code 0x4853, version 1.0    pass
+   top_apb_id                   ID after reset, after a write and  block code 0x4853, version 1.1    pass
                                 while running
    top_idle_lane_disabled       Invalid buses hold, a lane         idle cycles of every waived bus   pass
                                 disabled by LANE_ENABLE beside     of the disabled lane

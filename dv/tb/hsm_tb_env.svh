@@ -45,8 +45,8 @@ localparam int REG_CNT_REJECTS     = 12'h128;
 localparam int REG_CNT_FILLS       = 12'h130;
 localparam int REG_CNT_MD_UPDATES  = 12'h138;
 
-// ID: block code 0x4853, version 1.0
-localparam logic [31:0] ID_VALUE   = 32'h4853_0100;
+// ID: block code 0x4853, version 1.1
+localparam logic [31:0] ID_VALUE   = 32'h4853_0101;
 
 class hsm_tb_env;
   virtual hsm_tb_system_if sys;

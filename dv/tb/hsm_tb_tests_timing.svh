@@ -18,7 +18,7 @@ class hsm_tb_tests_timing extends hsm_tb_tests_figures;
   // ID fields, checked one by one against the map
   localparam int ID_BLOCK_CODE = 16'h4853;
   localparam int ID_MAJOR      = 1;
-  localparam int ID_MINOR      = 0;
+  localparam int ID_MINOR      = 1;
 
   // Held outputs: cycles of reads in each hold, and the wait after which
   // the outputs are released so that a stuck read still completes

@@ -83,8 +83,8 @@ module tb_csr
     regs.push_back(r);
   endfunction
 
-  // Block code 0x4853, version 1.0
-  localparam logic [31:0] ID_EXPECTED = {16'h4853, 8'd1, 8'd0};
+  // Block code 0x4853, version 1.1
+  localparam logic [31:0] ID_EXPECTED = {16'h4853, 8'd1, 8'd1};
 
   initial begin
     add_reg("ID", 'h000, RO, 32'hFFFF_FFFF, ID_EXPECTED);
