@@ -97,12 +97,17 @@ class hsm_tb_tests_figures extends hsm_tb_tests_corner;
   localparam int FILL_CYCLES = 2;
   localparam int ADD_ACCESSES = 4;
   localparam int CANCEL_ACCESSES = 5;
+  localparam int HEARTBEAT_STRIPS = 2;
 
   string lane_ram = "u_lane.";
   string table_ram = "u_lane.u_ladder.u_table";
 
   // Accesses of every lane RAM over the SRAM test, counted or not
   longint lane_ram_accesses[string];
+
+  // Idle hold cycles of each checker in the heartbeat window
+  int              activity_window;
+  longint unsigned hold_in_window[$];
 
   function new(hsm_tb_env env, bit [63:0] seed);
     super.new(env, seed);
@@ -569,22 +574,111 @@ class hsm_tb_tests_figures extends hsm_tb_tests_corner;
     end
   endfunction
 
+  // The first two strips of the spread table, legs and spreads OPEN, with a
+  // bid at level 100 and an ask at level 140 on every leg. Each spread then
+  // has an implied bid and ask.
+  task heartbeat_strips(output int messages);
+    env.strip_tables(1, PHASE_CLOSED);
+    for (int i = 8 * HEARTBEAT_STRIPS; i < INSTRUMENTS; i++) env.config_.instr_configured[i] = 0;
+    begin_test(60, 1, 8 * HEARTBEAT_STRIPS, 0);
+    traffic.gap_max_ns = 20;
+
+    // One phase change an instrument, because a change of every instrument
+    // walks the whole table
+    messages = 0;
+    for (int s = 0; s < HEARTBEAT_STRIPS; s++)
+      for (int k = 0; k < 7; k++) begin
+        traffic.send(traffic.control(0, ACTION_PHASE, 8 * s + k, 0, PHASE_OPEN), 0);
+        messages++;
+      end
+
+    // Leg orders
+    for (int s = 0; s < HEARTBEAT_STRIPS; s++)
+      for (int k = 0; k < 4; k++) begin
+        int leg = 8 * s + k;
+        int port = messages % PORTS;
+        traffic.send(traffic.add(port * 256, leg, 0, traffic.base(leg) + 100, 10 + k), port);
+        traffic.send(traffic.add(port * 256, leg, 1, traffic.base(leg) + 140, 20 + k), port);
+        messages += 2;
+      end
+  endtask
+
+  // Wait for a report per message, then until no output beat or journal
+  // burst has moved for quiet cycles. A phase barrier can keep the outputs
+  // silent for longer than that, so the reports are counted first.
+  task wait_outputs_quiet(int messages, int quiet_cycles, longint limit = 100_000);
+    longint start = env.sys.monitor_cb.cycle;
+    int quiet = 0;
+    int reports = -1, updates = -1, bursts = -1;
+    while (env.report_monitor.beats.size() < messages && env.sys.monitor_cb.cycle - start < limit)
+      @(env.sys.monitor_cb);
+    expect_true(env.report_monitor.beats.size() >= messages,
+                $sformatf("a report for each set-up message (%0d of %0d)", env.report_monitor.beats.size(), messages));
+    while (quiet < quiet_cycles) begin
+      @(env.sys.monitor_cb);
+      if (env.report_monitor.beats.size() != reports || env.md_monitor.beats.size() != updates ||
+          env.dram.bursts_seen != bursts || env.dram.outstanding != 0) begin
+        quiet = 0;
+        reports = env.report_monitor.beats.size();
+        updates = env.md_monitor.beats.size();
+        bursts = env.dram.bursts_seen;
+      end else begin
+        quiet++;
+      end
+    end
+  endtask
+
+  // Last implied top at the market-data port of every spread side, against
+  // the leg orders: F bid - K ask and F ask - K bid, each with the smaller
+  // source quantity
+  function void expect_strip_tops();
+    implied_top_t last[int];
+    foreach (env.md_monitor.beats[i]) begin
+      md_implied_t beat = md_implied_t'(env.md_monitor.beats[i]);
+      if (int'(beat.kind) != MD_IMPLIED) continue;
+      last[2 * int'(beat.pair.first.instrument) + int'(beat.pair.first.side)] = beat.pair.first;
+      if (beat.pair.two) last[2 * int'(beat.pair.second.instrument) + int'(beat.pair.second.side)] = beat.pair.second;
+    end
+    for (int s = 0; s < HEARTBEAT_STRIPS; s++)
+      for (int k = 0; k < 3; k++) begin
+        int spread = 8 * s + 4 + k;
+        int front = 8 * s + k;
+        int back = front + 1;
+        for (int side = 0; side < 2; side++) begin
+          int level = side == 0 ? traffic.base(front) + 100 - traffic.base(back) - 140 - traffic.base(spread) :
+                                  traffic.base(front) + 140 - traffic.base(back) - 100 - traffic.base(spread);
+          int quantity = side == 0 ? 10 + k : 11 + k;
+          bit seen = last.exists(2 * spread + side);
+          implied_top_t top = seen ? last[2 * spread + side] : '0;
+          expect_true(seen && top.exists && int'(top.level) == level && int'(top.quantity) == quantity,
+                      $sformatf("implied %s of spread %0d: %s, expected level %0d quantity %0d",
+                                side ? "ask" : "bid", spread, seen ? top_text(top) : "none", level, quantity));
+        end
+      end
+  endfunction
+
   task activity_heartbeats();
     int cycles = 2000;
     int period = 64;
     bit flops_required = $test$plusargs("FLOP_ACTIVITY");
     longint ram_total, peak = 0, previous, window_start;
     longint always_active = 0;
+    int setup_messages, reports_before, updates_before, bursts_before;
     real mean;
     int report;
     string always_list = "activity_always.txt";
     void'($value$plusargs("ACTIVITY_CYCLES=%d", cycles));
     void'($value$plusargs("ACTIVITY_LIST=%s", always_list));
     void'($value$plusargs("HEARTBEAT_PERIOD=%d", period));
+    activity_window = cycles;
 
-    // Heartbeats skip the table checks, so small tables keep the set-up short
-    // in a netlist run
-    begin_test(60, 1, 8);
+    // Spreads and resting orders, settled before the heartbeats. One session
+    // a port keeps the set-up short in a netlist run.
+    heartbeat_strips(setup_messages);
+    wait_sent();
+    wait_outputs_quiet(setup_messages, 100);
+    $display("activity_heartbeats: %0d strips, %0d set-up messages, settled at cycle %0d", HEARTBEAT_STRIPS,
+             setup_messages, env.sys.monitor_cb.cycle);
 
     // Settle on heartbeats
     heartbeat_stream(cycles + 1000, period);
@@ -594,8 +688,12 @@ class hsm_tb_tests_figures extends hsm_tb_tests_corner;
     // cycles rising edges
     @(negedge env.sys.clk);
     hsm_ram_stats_pkg::clear();
+    hsm_hold_stats_pkg::clear();
     hsm_tb_activity_log::clear();
     hsm_tb_activity_log::counting = 1;
+    reports_before = env.report_monitor.beats.size();
+    updates_before = env.md_monitor.beats.size();
+    bursts_before = env.dram.bursts_seen;
     window_start = env.sys.monitor_cb.cycle;
     $display("activity_heartbeats: counting from cycle %0d", window_start);
     previous = 0;
@@ -605,6 +703,7 @@ class hsm_tb_tests_figures extends hsm_tb_tests_corner;
       previous = hsm_tb_activity_log::edge_total;
     end
     hsm_tb_activity_log::counting = 0;
+    hold_in_window = hsm_hold_stats_pkg::cycles;
     ram_total = hsm_ram_stats_pkg::total("");
     $display("activity_heartbeats: %0d cycles from cycle %0d, one heartbeat per port every %0d cycles, %0d port handshakes",
              cycles, window_start, period, traffic.messages_sent);
@@ -638,13 +737,17 @@ class hsm_tb_tests_figures extends hsm_tb_tests_corner;
       expect_true(mean < 0.05, $sformatf("%0.2f%% of flop enables active, under 5%%", 100.0 * mean));
     end
 
-    // Heartbeats are never sequenced, so the outputs stay empty and no drain
-    // is needed
+    // Heartbeats are never sequenced, so nothing leaves after the set-up
     wait_sent();
     env.wait_cycles(200);
     failures += env.check_all();
     env.summary("activity_heartbeats");
-    expect_true(env.released.size() == 0 && env.report_monitor.beats.size() == 0, "heartbeats only: nothing released");
+    expect_true(env.released.size() == setup_messages, $sformatf("set-up messages released (%0d of %0d)",
+                                                                 env.released.size(), setup_messages));
+    expect_true(env.report_monitor.beats.size() == reports_before && env.md_monitor.beats.size() == updates_before &&
+                env.dram.bursts_seen == bursts_before,
+                "heartbeats only: no output beat or journal burst in the window");
+    expect_strip_tops();
   endtask
 
   // --------------------------------------------------------------------------

@@ -33,13 +33,19 @@ class hsm_tb_tests_idle extends hsm_tb_tests_timing;
   // Heartbeats only
   // ==========================================================================
 
-  // The netlist run of the same test has no bound checkers
+  // The counts cover the heartbeat window alone, because the set-up keeps
+  // the lane busy. The netlist run of the same test has no bound checkers.
   task idle_heartbeats();
     super.run("activity_heartbeats");
     if ($test$plusargs("FLOP_ACTIVITY")) begin
       $display("activity_heartbeats: idle hold not checked in this run, it needs the RTL checkers");
     end else begin
+      hsm_hold_stats_pkg::cycles = hold_in_window;
       expect_idle_checked("activity_heartbeats", "", "in the engine");
+      expect_idle_checked("activity_heartbeats", "u_idle_implied", "of the implied unit");
+      expect_true(hsm_hold_stats_pkg::checkers("u_idle_implied") > 0 &&
+                  hsm_hold_stats_pkg::fewest("u_idle_implied") == activity_window,
+                  $sformatf("implied unit idle in all %0d cycles of the window", activity_window));
     end
   endtask
 
