@@ -941,22 +941,72 @@ proof flow reads.
                          write
    ===================== ====================================================
 
-Flops
------
+Flops and timing
+----------------
 
-Synthesized alone at full size (256 lane instruments, 64 slots) with
-``syn/hsm_unit.sdc`` (``make synth SYNTH_UNITS=hsm_implied:4``), the unit
-has 263,440 cells and 37,629 flops. Most of
-the flops hold per-slot copies (source best prices, instrument numbers and
-bases of every link, best-level totals and last published tops), which
-keep 64-way selects out of the candidate and tops paths. The architecture
-plan estimated about 9,300 flops for the totals and last published tops
-alone, which are 9,344 here. The worst path before repair misses the clock
-by 249 ps. It runs from the best-price write port of the ladder through the
-match against the 64 slots into the best-level totals, over nets of 37 and
-187 loads that are not buffered before repair (``dv/known_issues.txt``).
-The layout estimate meets by 3 ps, on the path from the registered slot
-match of ``cand_instr`` to ``cand_source``.
+The slot count is the parameter ``SLOTS`` of ``hsm_implied``, 64 by
+default, which the lane keeps. A layout can build the unit with fewer
+slots (8, with 64 lane instruments, is linted and simulated). The slot
+index, the ranks and every per-slot array follow ``SLOTS``, but no port
+width depends on it. ``related`` stays ``MAX_LANE_INSTR`` bits wide, with
+the bits above ``LANE_INSTRUMENTS`` held at zero, and the local index,
+level, total and event fields of both interfaces keep their package
+widths. A unit with fewer slots than the register block allows must not
+be given more slots' worth of relations, because only the register block
+refuses a relation write.
+
+The unit was synthesized alone at full size (256 lane instruments, 64
+slots) with ``syn/hsm_unit.sdc`` by ``make synth SYNTH_UNITS=hsm_implied:4``.
+The following table gives its figures for one instance.
+
+.. table:: Synthesis of hsm_implied at full size
+
+   =========================== ==============================================
+   Figure                      Value
+   =========================== ==============================================
+   Cells                       261,940
+   Flops                       37,756
+   Slack before repair         +6 ps, at ``u_tops.source_ok`` (a link's
+                               implied price read by the tops step)
+   Slack of the layout         +12 ps, from ``look_instr`` to ``look_level``
+   estimate
+   =========================== ==============================================
+
+Most of the flops hold per-slot copies (source best prices, instrument
+numbers and bases of every link, best-level totals and last published
+tops), which keep 64-way selects out of the candidate and tops paths. The
+architecture plan estimated about 9,300 flops for the totals and last
+published tops alone, which are 9,344 here.
+
+Before repair, synthesis times nets by their fan-out alone and leaves them
+unbuffered, so the late book ports must reach the slots through few wide
+nets. The following measures keep every path within the cycle without
+adding one to any latency.
+
+* A best write is compared with the instrument of every slot and source
+  twice, once on the book port and once on the fetched update, and the step
+  state picks the result. No select lies between the port and the compares.
+* The best, total and source copy registers load on every hit, also with
+  their own value, so no value compare is in their enables. In each slot
+  side the late best hit is the last select of the total register, between
+  the total after a best write and the total without one.
+* Whether a level write or read is at the new best is decided once for the
+  unit, with one flag per side.
+* Each link holds its offset with the sign of its leg (``link_bias``, 13
+  bits), so that ``link_front`` selects only the second source ahead of the
+  adder.
+* The candidate registers load while the candidate is valid or a link is
+  active, an enable taken from flops.
+* The tops step takes the lowest marked rank as a one-hot vector, which
+  reads its slot from a rank-to-slot table formed from the ranks. The
+  quantity sums of two links use a prefix adder, because synthesis builds a
+  written ``+`` there as a ripple chain, which missed the clock before
+  repair.
+
+The margins are small. The same text always gives the same netlist, but
+any edit of the unit draws its cells anew, and edits elsewhere in the unit
+have moved the candidate, tops and dirty-flag paths by up to 100 ps either
+way. Every edit of the unit therefore needs ``make synth`` again.
 
 Tests
 -----

@@ -9,7 +9,8 @@ module hsm_implied
   import hsm_pkg::*;
   import hsm_lane_pkg::*;
 #(
-    parameter int LANE_INSTRUMENTS = 256
+    parameter int LANE_INSTRUMENTS = 256,
+    parameter int SLOTS            = RELATION_SLOTS
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -20,10 +21,10 @@ module hsm_implied
     output logic                  quiet
 );
 
-  localparam int SLOTS = RELATION_SLOTS;
-  localparam int SLOT_INDEX_W = RELATION_SLOT_W;
+  localparam int SLOT_INDEX_W = $clog2(SLOTS);
   localparam int LINKS = 2;
   localparam int SUM_W = LEVEL_W + 6;
+  localparam int BIAS_W = REL_OFFSET_W + 1;
 
   localparam int MEMBER_SPREAD = 0;
   localparam int MEMBER_FRONT = 1;
@@ -48,7 +49,7 @@ module hsm_implied
   logic          [      INSTR_W-1:0] link_b_instrument [SLOTS] [LINKS];
   logic          [      PRICE_W-1:0] link_a_base       [SLOTS] [LINKS];
   logic          [      PRICE_W-1:0] link_b_base       [SLOTS] [LINKS];
-  logic signed   [ REL_OFFSET_W-1:0] link_offset       [SLOTS] [LINKS];
+  logic signed   [   REL_OFFSET_W:0] link_bias         [SLOTS] [LINKS];
   logic                              link_a_open       [SLOTS] [LINKS];
   logic                              link_b_open       [SLOTS] [LINKS];
   logic                              link_active       [SLOTS] [LINKS];
@@ -141,13 +142,21 @@ module hsm_implied
 
   logic                      best_bus;
   logic  [LOCAL_INSTR_W-1:0] best_bus_instr;
-  logic                      best_bus_side;
   best_t                     best_bus_value;
 
   assign best_bus       = book.best_write || fetch_update;
   assign best_bus_instr = stepping ? fetch_update_instr : book.best_write_instr;
-  assign best_bus_side  = stepping ? fetch_update_side : book.best_write_side;
   assign best_bus_value = stepping ? fetch_update_value : book.best_write_value;
+
+  // Every instrument compare of the bus is made against the port and the
+  // fetched update apart, and the step state picks one result. A select
+  // ahead of the compares put the late port behind two wide fan-outs on the
+  // way to every slot.
+  logic [1:0] book_side_hot;
+  logic [1:0] fetch_side_hot;
+
+  assign book_side_hot  = best_bus ? {book.best_write_side, !book.best_write_side} : 2'b00;
+  assign fetch_side_hot = best_bus ? {fetch_update_side, !fetch_update_side} : 2'b00;
 
   // Level reads give their data in the next cycle. A read under
   // read_occupied is made only when its level is occupied, as in the ladder.
@@ -178,6 +187,29 @@ module hsm_implied
     end
   end
 
+  // Level write and read at the new best, by side and for every slot alike.
+  // One flag per side halves the load of each on the way to the totals.
+  logic       write_at_level;
+  logic       read_at_level;
+  logic [1:0] write_at_bus;
+  logic [1:0] read_at_bus;
+
+  always_comb begin
+    if (stepping) begin
+      write_at_level = fetch_update_value.valid && (book.write_level == fetch_update_value.level);
+      read_at_level = fetch_update_value.valid &&
+          (read_pending_level == fetch_update_value.level);
+    end else begin
+      write_at_level = book.best_write_value.valid &&
+          (book.write_level == book.best_write_value.level);
+      read_at_level = book.best_write_value.valid &&
+          (read_pending_level == book.best_write_value.level);
+    end
+  end
+
+  assign write_at_bus = write_at_level ? {book.write_side, !book.write_side} : 2'b00;
+  assign read_at_bus  = read_at_level ? {read_pending_side, !read_pending_side} : 2'b00;
+
   // ==========================================================================
   // Own sides
   // ==========================================================================
@@ -190,16 +222,18 @@ module hsm_implied
   logic [LOCAL_INSTR_W-1:0] read_change_instr;
   logic                     own_change         [SLOTS];
   logic [        SLOTS-1:0] unknown_set;
+  logic [              1:0] best_bus_hit       [SLOTS];
 
   hsm_implied_sides #(
       .SLOTS(SLOTS)
   ) u_sides (
       .clk               (clk),
       .rst_n             (rst_n),
-      .best_bus          (best_bus),
       .best_bus_instr    (best_bus_instr),
-      .best_bus_side     (best_bus_side),
+      .best_bus_hit      (best_bus_hit),
       .best_bus_value    (best_bus_value),
+      .write_at_bus      (write_at_bus),
+      .read_at_bus       (read_at_bus),
       .book_write        (book.write),
       .book_write_instr  (book.write_instr),
       .book_write_side   (book.write_side),
@@ -250,6 +284,14 @@ module hsm_implied
     logic mark_next[LINKS];
     logic own_set[LINKS];
     logic own_mark_next;
+
+    logic book_own;
+    logic fetch_own;
+
+    assign book_own  = book.best_write_instr == slot_local[s];
+    assign fetch_own = fetch_update_instr == slot_local[s];
+    assign best_bus_hit[s] = stepping ? (fetch_own ? fetch_side_hot : 2'b00) :
+        (book_own ? book_side_hot : 2'b00);
 
     assign own_phase = port.phase_write && (port.phase_instr == slot_local[s]);
     assign open_next = own_phase ? port.phase_open : slot_open[s];
@@ -305,11 +347,11 @@ module hsm_implied
     end
 
     for (genvar j = 0; j < LINKS; j++) begin : g_link
-      logic add_here;
-      logic a_match_best;
-      logic b_match_best;
-      logic source_change;
-      logic open_change;
+      logic       add_here;
+      logic [1:0] a_hit;
+      logic [1:0] b_hit;
+      logic       source_change;
+      logic       open_change;
 
       assign add_here = link_add && (link_index == 1'(j));
 
@@ -335,6 +377,7 @@ module hsm_implied
             link_b_instrument[s][j] <= rel.back;
             link_a_base[s][j]       <= rel.front_base;
             link_b_base[s][j]       <= rel.back_base;
+            link_bias[s][j]         <= BIAS_W'(rel.offset);
           end else if (member_hot[MEMBER_FRONT][s]) begin
             link_front[s][j]        <= 1'b1;
             link_a_local[s][j]      <= rel.spread_local;
@@ -345,6 +388,7 @@ module hsm_implied
             link_b_instrument[s][j] <= rel.back;
             link_a_base[s][j]       <= rel.spread_base;
             link_b_base[s][j]       <= rel.back_base;
+            link_bias[s][j]         <= -BIAS_W'(rel.offset);
           end else begin
             link_front[s][j]        <= 1'b0;
             link_a_local[s][j]      <= rel.front_local;
@@ -355,8 +399,8 @@ module hsm_implied
             link_b_instrument[s][j] <= rel.spread;
             link_a_base[s][j]       <= rel.front_base;
             link_b_base[s][j]       <= rel.spread_base;
+            link_bias[s][j]         <= BIAS_W'(rel.offset);
           end
-          link_offset[s][j] <= rel.offset;
         end
       end
 
@@ -390,16 +434,25 @@ module hsm_implied
         end
       end
 
-      // Source copies
-      assign a_match_best = link_valid[s][j] && best_bus && (best_bus_instr == link_a_local[s][j]);
-      assign b_match_best = link_valid[s][j] && best_bus && (best_bus_instr == link_b_local[s][j]);
+      // Source copies. A copy loads on every hit, also with its own value,
+      // which keeps the value compare off the enable.
+      always_comb begin
+        a_hit = '0;
+        b_hit = '0;
+        if (link_valid[s][j] && stepping) begin
+          a_hit = (fetch_update_instr == link_a_local[s][j]) ? fetch_side_hot : 2'b00;
+          b_hit = (fetch_update_instr == link_b_local[s][j]) ? fetch_side_hot : 2'b00;
+        end else if (link_valid[s][j]) begin
+          a_hit = (book.best_write_instr == link_a_local[s][j]) ? book_side_hot : 2'b00;
+          b_hit = (book.best_write_instr == link_b_local[s][j]) ? book_side_hot : 2'b00;
+        end
+      end
 
       for (genvar d = 0; d < 2; d++) begin : g_copy
         always_ff @(posedge clk) begin
           if (!rst_n) begin
             copy_a[s][j][d] <= '0;
-          end else if (add_here || (a_match_best && (best_bus_side == 1'(d)) &&
-                                    (copy_a[s][j][d] != best_bus_value))) begin
+          end else if (add_here || a_hit[d]) begin
             copy_a[s][j][d] <= add_here ? '0 : best_bus_value;
           end
         end
@@ -407,8 +460,7 @@ module hsm_implied
         always_ff @(posedge clk) begin
           if (!rst_n) begin
             copy_b[s][j][d] <= '0;
-          end else if (add_here || (b_match_best && (best_bus_side == 1'(d)) &&
-                                    (copy_b[s][j][d] != best_bus_value))) begin
+          end else if (add_here || b_hit[d]) begin
             copy_b[s][j][d] <= add_here ? '0 : best_bus_value;
           end
         end
@@ -483,28 +535,33 @@ module hsm_implied
 
     // A front leg takes the sum of its sources less the offset, a spread or
     // back leg their difference plus the offset. Source A is on the target
-    // side, and so is source B for a front leg.
+    // side, and so is source B for a front leg. The bias holds the offset
+    // with the sign of the leg, which keeps link_front off most adder inputs.
     for (genvar j = 0; j < LINKS; j++) begin : g_price
       for (genvar d = 0; d < 2; d++) begin : g_target
-        best_t                   source_a;
-        best_t                   source_b;
-        logic signed [SUM_W-1:0] sum;
+        best_t            source_a;
+        best_t            source_same;
+        best_t            source_other;
+        logic [SUM_W-1:0] sum;
+        logic             sources_valid;
 
-        assign source_a = copy_a[s][j][d];
-        assign source_b = link_front[s][j] ? copy_b[s][j][d] : copy_b[s][j][1-d];
+        assign source_a     = copy_a[s][j][d];
+        assign source_same  = copy_b[s][j][d];
+        assign source_other = copy_b[s][j][1-d];
 
         always_comb begin
           if (link_front[s][j]) begin
-            sum = $signed({6'd0, source_a.level}) + $signed({6'd0, source_b.level}) -
-                SUM_W'(link_offset[s][j]);
+            sum = SUM_W'(source_a.level) + SUM_W'(source_same.level) + SUM_W'(link_bias[s][j]);
           end else begin
-            sum = $signed({6'd0, source_a.level}) - $signed({6'd0, source_b.level}) +
-                SUM_W'(link_offset[s][j]);
+            sum = SUM_W'(source_a.level) - SUM_W'(source_other.level) + SUM_W'(link_bias[s][j]);
           end
         end
 
-        assign link_ok[s][j][d] = link_valid[s][j] && link_active[s][j] && source_a.valid &&
-            source_b.valid && (sum[SUM_W-1:LEVEL_W] == '0);
+        assign sources_valid = source_a.valid &&
+            (link_front[s][j] ? source_same.valid : source_other.valid);
+
+        assign link_ok[s][j][d] = link_valid[s][j] && link_active[s][j] && sources_valid &&
+            (sum[SUM_W-1:LEVEL_W] == '0);
         assign link_level[s][j][d] = sum[LEVEL_W-1:0];
       end
     end
@@ -515,7 +572,7 @@ module hsm_implied
       logic               any_valid;
       logic [LEVEL_W-1:0] level_next;
       logic               second_better;
-      logic               level_moved;
+      logic               cand_load;
 
       assign second_better = (d == 0) ? (link_level[s][1][d] > link_level[s][0][d]) :
           (link_level[s][1][d] < link_level[s][0][d]);
@@ -524,24 +581,18 @@ module hsm_implied
       assign any_valid = link_ok[s][0][d] || link_ok[s][1][d];
       assign level_next = !any_valid ? '0 : take_second ? link_level[s][1][d] : link_level[s][0][d];
 
-      // The register is compared with both link levels before the choice
-      always_comb begin
-        if (!any_valid) begin
-          level_moved = cand_level_q[s][d] != '0;
-        end else if (take_second) begin
-          level_moved = cand_level_q[s][d] != link_level[s][1][d];
-        end else begin
-          level_moved = cand_level_q[s][d] != link_level[s][0][d];
-        end
-      end
+      // The enable is taken from flops, not from the new candidate. A link
+      // without activity has no candidate, and an invalid candidate is held
+      // as zero, so a candidate that loads only while it is valid or a link
+      // is active takes the same values as one that loads on every change.
+      assign cand_load = cand_valid_q[s][d] || link_active[s][0] || link_active[s][1];
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           cand_valid_q[s][d] <= 1'b0;
           cand_level_q[s][d] <= '0;
           cand_link_q[s][d]  <= 1'b0;
-        end else if ((cand_valid_q[s][d] != any_valid) || level_moved ||
-                     (cand_link_q[s][d] != (any_valid && take_second))) begin
+        end else if (cand_load) begin
           cand_valid_q[s][d] <= any_valid;
           cand_level_q[s][d] <= level_next;
           cand_link_q[s][d]  <= any_valid && take_second;

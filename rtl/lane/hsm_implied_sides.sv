@@ -10,10 +10,11 @@ module hsm_implied_sides
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
-    input  logic                      best_bus,
     input  logic  [LOCAL_INSTR_W-1:0] best_bus_instr,
-    input  logic                      best_bus_side,
+    input  logic  [              1:0] best_bus_hit      [SLOTS],
     input  best_t                     best_bus_value,
+    input  logic  [              1:0] write_at_bus,
+    input  logic  [              1:0] read_at_bus,
     input  logic                      book_write,
     input  logic  [LOCAL_INSTR_W-1:0] book_write_instr,
     input  logic                      book_write_side,
@@ -88,54 +89,83 @@ module hsm_implied_sides
     logic side_changed[2];
     logic own_changed;
 
-    assign own_best  = slot_used[s] && best_bus && (best_bus_instr == slot_local[s]);
+    assign own_best  = slot_used[s] && (best_bus_hit[s] != 2'b00);
     assign own_write = slot_used[s] && book_write && (book_write_instr == slot_local[s]);
     assign own_read  = slot_used[s] && read_pending && (read_pending_instr == slot_local[s]);
 
     for (genvar d = 0; d < 2; d++) begin : g_side
       logic                best_hit;
+      logic                write_new;
+      logic                read_new;
+      logic                write_held;
+      logic                read_held;
       logic                write_hit;
       logic                read_hit;
       logic                same_best;
-      best_t               best_next;
       logic                best_known_next;
       logic                total_known_next;
-      logic  [TOTAL_W-1:0] total_next;
+      logic  [TOTAL_W-1:0] total_new;
+      logic  [TOTAL_W-1:0] total_held;
+      logic                changed_new;
+      logic                changed_held;
       logic                best_moved;
-      logic                write_at_best;
-      logic                read_at_best;
       logic                total_changed;
 
-      assign best_hit = own_best && (best_bus_side == 1'(d));
-      assign best_next = best_hit ? best_bus_value : best[s][d];
+      assign best_hit = slot_used[s] && best_bus_hit[s][d];
       assign same_best = best_known[s][d] && (best[s][d].valid == best_bus_value.valid) &&
           (!best_bus_value.valid || (best[s][d].level == best_bus_value.level));
 
-      // Level compares with the old and the new best, picked by the hit
-      assign write_at_best = best_hit ?
-          (best_bus_value.valid && (book_write_level == best_bus_value.level)) :
-          (best[s][d].valid && (book_write_level == best[s][d].level));
-      assign read_at_best = best_hit ?
-          (best_bus_value.valid && (read_pending_level == best_bus_value.level)) :
-          (best[s][d].valid && (read_pending_level == best[s][d].level));
-      assign write_hit = own_write && (book_write_side == 1'(d)) && write_at_best;
-      assign read_hit = own_read && (read_pending_side == 1'(d)) && read_at_best;
+      // Level write and read at the new best and at the held one
+      assign write_new = own_write && write_at_bus[d];
+      assign read_new = own_read && read_at_bus[d];
+      assign write_held = own_write && (book_write_side == 1'(d)) && best[s][d].valid &&
+          (book_write_level == best[s][d].level);
+      assign read_held = own_read && (read_pending_side == 1'(d)) && best[s][d].valid &&
+          (read_pending_level == best[s][d].level);
+      assign write_hit = best_hit ? write_new : write_held;
+      assign read_hit = best_hit ? read_new : read_held;
+
+      // Totals after a best write and without one. The late best_hit picks
+      // one as the last select, and the 32-bit compares only feed the change
+      // flag.
+      always_comb begin
+        if (write_new) begin
+          total_new   = book_write_visible;
+          changed_new = book_write_visible != total[s][d];
+        end else if (read_new) begin
+          total_new   = book_read_visible;
+          changed_new = book_read_visible != total[s][d];
+        end else if (!best_bus_value.valid) begin
+          total_new   = '0;
+          changed_new = total[s][d] != '0;
+        end else begin
+          total_new   = total[s][d];
+          changed_new = 1'b0;
+        end
+      end
 
       always_comb begin
-        total_next       = total[s][d];
+        if (write_held) begin
+          total_held   = book_write_visible;
+          changed_held = book_write_visible != total[s][d];
+        end else if (read_held) begin
+          total_held   = book_read_visible;
+          changed_held = book_read_visible != total[s][d];
+        end else begin
+          total_held   = total[s][d];
+          changed_held = 1'b0;
+        end
+      end
+
+      assign total_changed = best_hit ? changed_new : changed_held;
+
+      always_comb begin
         total_known_next = total_known[s][d];
         best_known_next  = best_known[s][d] || best_hit;
         if (best_hit) begin
           total_known_next = !best_bus_value.valid || (same_best && total_known[s][d]);
-          if (!best_bus_value.valid) begin
-            total_next = '0;
-          end
         end
-        if (write_hit) begin
-          total_next       = book_write_visible;
-          total_known_next = 1'b1;
-        end else if (read_hit) begin
-          total_next       = book_read_visible;
+        if (write_hit || read_hit) begin
           total_known_next = 1'b1;
         end
         if (unknown_set[s] || slot_init[s]) begin
@@ -144,37 +174,26 @@ module hsm_implied_sides
         end
       end
 
-      // Each candidate total is compared with the register before the hits
-      // pick one, to keep the 32-bit compare off the hit path
       assign best_moved = best_hit && ((best_bus_value.valid != best[s][d].valid) ||
                                        (best_bus_value.valid &&
                                         (best_bus_value.level != best[s][d].level)));
 
-      always_comb begin
-        if (write_hit) begin
-          total_changed = book_write_visible != total[s][d];
-        end else if (read_hit) begin
-          total_changed = book_read_visible != total[s][d];
-        end else begin
-          total_changed = best_hit && !best_bus_value.valid && (total[s][d] != '0);
-        end
-      end
-
       assign side_changed[d] = best_moved || total_changed;
 
+      // Best and total load on every hit, also with their own value
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           best[s][d] <= '0;
-        end else if (slot_init[s] || (best_hit && (best_bus_value != best[s][d]))) begin
-          best[s][d] <= slot_init[s] ? '0 : best_next;
+        end else if (slot_init[s] || best_hit) begin
+          best[s][d] <= slot_init[s] ? '0 : best_bus_value;
         end
       end
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           total[s][d] <= '0;
-        end else if (slot_init[s] || total_changed) begin
-          total[s][d] <= slot_init[s] ? '0 : total_next;
+        end else if (slot_init[s] || best_hit || write_held || read_held) begin
+          total[s][d] <= slot_init[s] ? '0 : best_hit ? total_new : total_held;
         end
       end
 
@@ -203,14 +222,14 @@ module hsm_implied_sides
     assign own_best_hit[s]  = own_best;
     assign own_write_hit[s] = own_write;
 
+    // The flags load while one is set or the slot changed, because with
+    // neither all three stay low
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         best_changed[s]  <= 1'b0;
         write_changed[s] <= 1'b0;
         read_changed[s]  <= 1'b0;
-      end else if ((best_changed[s] != (own_best && own_changed)) ||
-                   (write_changed[s] != (own_write && own_changed)) ||
-                   (read_changed[s] != (own_read && own_changed))) begin
+      end else if (own_changed || best_changed[s] || write_changed[s] || read_changed[s]) begin
         best_changed[s]  <= own_best && own_changed;
         write_changed[s] <= own_write && own_changed;
         read_changed[s]  <= own_read && own_changed;

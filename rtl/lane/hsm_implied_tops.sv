@@ -304,17 +304,17 @@ module hsm_implied_tops
   // head is read in the cycle after its pick, and the next pick leaves the
   // head out.
   logic [       SLOTS-1:0] rank_hot    [SLOTS];
+  logic [SLOT_INDEX_W-1:0] rank_slot   [SLOTS];
   logic [       SLOTS-1:0] marked_rank;
   logic [       SLOTS-1:0] remaining;
   logic [       SLOTS-1:0] pick_hot;
   logic [       SLOTS-1:0] pick_pool;
   logic                    pick_found;
-  logic [SLOT_INDEX_W-1:0] pick_rank;
   logic [SLOT_INDEX_W-1:0] pick_slot;
   logic [       SLOTS-1:0] rank_pool   [    2];
   logic                    rank_found  [    2];
-  logic [SLOT_INDEX_W-1:0] rank_index  [    2];
-  logic [SLOT_INDEX_W-1:0] rank_slot   [    2];
+  logic [       SLOTS-1:0] rank_first  [    2];
+  logic [SLOT_INDEX_W-1:0] first_slot  [    2];
   logic                    pick_load;
   logic                    head_valid;
   logic [SLOT_INDEX_W-1:0] head_slot;
@@ -335,44 +335,59 @@ module hsm_implied_tops
     end
   end
 
-  // Idle and step picks are formed side by side, as the fetches are
+  // Slot of each rank, from flops only. Every used slot has a rank of its
+  // own. A rank without a slot reads as the last slot, as a search of the
+  // slots for that rank would give.
+  for (genvar r = 0; r < SLOTS; r++) begin : g_rank_slot
+    logic                    taken;
+    logic [SLOT_INDEX_W-1:0] slot;
+
+    always_comb begin
+      taken = 1'b0;
+      slot  = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (rank_hot[s][r]) begin
+          taken = 1'b1;
+          slot  = slot | SLOT_INDEX_W'(s);
+        end
+      end
+    end
+
+    assign rank_slot[r] = taken ? slot : '1;
+  end
+
+  // Idle and step picks are formed side by side, as the fetches are. The
+  // lowest rank is taken as a one-hot vector, which selects its slot
+  // without an index.
   assign rank_pool[POOL_IDLE] = marked_rank;
   assign rank_pool[POOL_STEP] = remaining;
 
   for (genvar p = 0; p < 2; p++) begin : g_pick
-    logic [SLOTS-1:0] hit;
+    logic [SLOTS-1:0] lower[$clog2(SLOTS)+1];
 
-    hsm_lane_find #(
-        .WIDTH  (SLOTS),
-        .HIGHEST(1'b0)
-    ) u_pick_find (
-        .bits (rank_pool[p]),
-        .found(rank_found[p]),
-        .index(rank_index[p])
-    );
-
-    for (genvar s = 0; s < SLOTS; s++) begin : g_hit
-      assign hit[s] = slot_used[s] && (rank[s] == rank_index[p]);
+    // Ranks below each rank, as a prefix tree
+    assign lower[0] = rank_pool[p] << 1;
+    for (genvar l = 0; l < $clog2(SLOTS); l++) begin : g_level
+      assign lower[l+1] = lower[l] | (lower[l] << (1 << l));
     end
 
-    // Every used slot has a rank of its own, so the found flag is not needed
-    /* verilator lint_off PINCONNECTEMPTY */
-    hsm_lane_find #(
-        .WIDTH  (SLOTS),
-        .HIGHEST(1'b0)
-    ) u_slot_find (
-        .bits (hit),
-        .found(),
-        .index(rank_slot[p])
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
+    assign rank_first[p] = rank_pool[p] & ~lower[$clog2(SLOTS)];
+    assign rank_found[p] = rank_pool[p] != '0;
+
+    always_comb begin
+      first_slot[p] = '0;
+      for (int r = 0; r < SLOTS; r++) begin
+        if (rank_first[p][r]) begin
+          first_slot[p] = first_slot[p] | rank_slot[r];
+        end
+      end
+    end
   end
 
   assign pick_pool  = idle_load ? rank_pool[POOL_IDLE] : rank_pool[POOL_STEP];
   assign pick_found = idle_load ? rank_found[POOL_IDLE] : rank_found[POOL_STEP];
-  assign pick_rank  = idle_load ? rank_index[POOL_IDLE] : rank_index[POOL_STEP];
-  assign pick_slot  = idle_load ? rank_slot[POOL_IDLE] : rank_slot[POOL_STEP];
-  assign pick_hot   = SLOTS'(pick_found) << pick_rank;
+  assign pick_slot  = idle_load ? first_slot[POOL_IDLE] : first_slot[POOL_STEP];
+  assign pick_hot   = idle_load ? rank_first[POOL_IDLE] : rank_first[POOL_STEP];
 
   assign piping    = ((state == T_PICK) && !read_over) || (starting && !fetch_valid);
   assign advance   = piping && head_valid && queue_room;
@@ -477,6 +492,24 @@ module hsm_implied_tops
   // keep the sum out of the compare path.
   top_value_t top_next[2];
 
+  // Sum of two totals with the carries of a prefix tree. Synthesis builds a
+  // written '+' here as a ripple chain, which misses the clock before repair.
+  function automatic logic [TOTAL_W-1:0] total_sum(logic [TOTAL_W-1:0] first,
+                                                   logic [TOTAL_W-1:0] second);
+    logic [TOTAL_W-1:0] half_sum;
+    logic [TOTAL_W-1:0] carry_out;
+    logic [TOTAL_W-1:0] pass;
+
+    half_sum  = first ^ second;
+    carry_out = first & second;
+    pass      = half_sum;
+    for (int span = 1; span < TOTAL_W; span = 2 * span) begin
+      carry_out = carry_out | (pass & (carry_out << span));
+      pass      = pass & (pass << span);
+    end
+    return half_sum ^ (carry_out << 1);
+  endfunction
+
   for (genvar d = 0; d < 2; d++) begin : g_top
     logic               a_less        [LINKS];
     logic [TOTAL_W-1:0] link_qty      [LINKS];
@@ -488,10 +521,10 @@ module hsm_implied_tops
       assign link_qty[j] = a_less[j] ? source_qty_a[j][d] : source_qty_b[j][d];
     end
 
-    assign both_qty[0][0] = source_qty_b[0][d] + source_qty_b[1][d];
-    assign both_qty[0][1] = source_qty_b[0][d] + source_qty_a[1][d];
-    assign both_qty[1][0] = source_qty_a[0][d] + source_qty_b[1][d];
-    assign both_qty[1][1] = source_qty_a[0][d] + source_qty_a[1][d];
+    assign both_qty[0][0] = total_sum(source_qty_b[0][d], source_qty_b[1][d]);
+    assign both_qty[0][1] = total_sum(source_qty_b[0][d], source_qty_a[1][d]);
+    assign both_qty[1][0] = total_sum(source_qty_a[0][d], source_qty_b[1][d]);
+    assign both_qty[1][1] = total_sum(source_qty_a[0][d], source_qty_a[1][d]);
 
     assign second_better = (d == SIDE_BUY) ? (source_level[1][d] > source_level[0][d]) :
         (source_level[1][d] < source_level[0][d]);
