@@ -12,3 +12,4 @@ rtl/pnr/hsm_pnr_cancel.sv
 rtl/pnr/hsm_pnr_sweep.sv
 rtl/pnr/hsm_pnr_uncross.sv
 rtl/pnr/hsm_pnr_matcher.sv
+rtl/pnr/hsm_pnr_implied.sv
