@@ -262,6 +262,35 @@ module hsm_implied
   );
 
   // ==========================================================================
+  // Implied price sum
+  // ==========================================================================
+
+  // Three operands and a carry in, through one carry-save stage and a prefix
+  // adder. Inside the whole lane, synthesis built the written sum as a chain
+  // of full adders that missed the clock before repair.
+  function automatic logic [SUM_W-1:0] price_sum(logic [SUM_W-1:0] first,
+                                                 logic [SUM_W-1:0] second,
+                                                 logic [SUM_W-1:0] third, logic carry_in);
+    logic [SUM_W-1:0] partial;
+    logic [SUM_W-1:0] carries;
+    logic [SUM_W-1:0] half_sum;
+    logic [SUM_W-1:0] carry_out;
+    logic [SUM_W-1:0] pass;
+
+    partial   = first ^ second ^ third;
+    carries   = {(first[SUM_W-2:0] & second[SUM_W-2:0]) | (first[SUM_W-2:0] & third[SUM_W-2:0]) |
+                 (second[SUM_W-2:0] & third[SUM_W-2:0]), carry_in};
+    half_sum  = partial ^ carries;
+    carry_out = partial & carries;
+    pass      = half_sum;
+    for (int span = 1; span < SUM_W; span = 2 * span) begin
+      carry_out = carry_out | (pass & (carry_out << span));
+      pass      = pass & (pass << span);
+    end
+    return half_sum ^ (carry_out << 1);
+  endfunction
+
+  // ==========================================================================
   // Slots
   // ==========================================================================
 
@@ -549,13 +578,12 @@ module hsm_implied
         assign source_same  = copy_b[s][j][d];
         assign source_other = copy_b[s][j][1-d];
 
-        always_comb begin
-          if (link_front[s][j]) begin
-            sum = SUM_W'(source_a.level) + SUM_W'(source_same.level) + SUM_W'(link_bias[s][j]);
-          end else begin
-            sum = SUM_W'(source_a.level) - SUM_W'(source_other.level) + SUM_W'(link_bias[s][j]);
-          end
-        end
+        logic [SUM_W-1:0] source_b;
+
+        assign source_b = link_front[s][j] ? SUM_W'(source_same.level) :
+            ~SUM_W'(source_other.level);
+        assign sum = price_sum(SUM_W'(source_a.level), source_b, SUM_W'(link_bias[s][j]),
+                               !link_front[s][j]);
 
         assign sources_valid = source_a.valid &&
             (link_front[s][j] ? source_same.valid : source_other.valid);
