@@ -338,6 +338,7 @@ class hsm_tb_coverage;
       bins source_b = {2};
       bins both = {3};
     }
+    mode_x_heads: cross mode_cp, heads_cp;
   endgroup
 
   covergroup implied_top_cg;
@@ -368,7 +369,8 @@ class hsm_tb_coverage;
   endgroup
 
   // SLOTS needs a lane of more than 64 instruments, which only the
-  // full-size build has, and make coverage leaves that build out
+  // full-size build has, and make coverage leaves that build out. The
+  // router bench covers it in a covergroup of its own.
   covergroup table_refusal_cg;
     status_cp: coverpoint table_status {
       bins running = {TBL_RUNNING};

@@ -892,6 +892,59 @@ class hsm_tb_tests_implied extends hsm_tb_tests_idle;
     end
   endtask
 
+  // Both source heads of the same firm as the taker. Cancel aggressor stops
+  // the sweep with both heads left resting. Cancel both cancels the two
+  // heads, first source first, then the remainder, and the kept source
+  // levels are published once the sweep stops.
+  task implied_stp_heads();
+    logic [47:0] aggressor, both;
+    md_want_t wanted[2][$];
+    relation_tables(2);
+    start_relations();
+
+    // Cancel aggressor
+    void'(place(MATE, spread(0), SELL, 3, 5));
+    void'(place(MAKER_C, spread(0), SELL, 3, 10));
+    void'(place(MATE, back(0), SELL, 1100, 5));
+    void'(place(OTHER, back(0), SELL, 1100, 10));
+    aggressor = place(TAKER, front(0), BUY, 1103, 10, TIF_REST, 0, 0, STP_AGGRESSOR);
+
+    // Cancel both
+    void'(place(MATE, spread(1), SELL, 3, 5));
+    void'(place(MAKER_C, spread(1), SELL, 3, 10));
+    void'(place(MATE, back(1), SELL, 1100, 5));
+    void'(place(OTHER, back(1), SELL, 1100, 10));
+    both = place(TAKER, front(1), BUY, 1103, 10, TIF_REST, 0, 0, STP_BOTH);
+    md_level(wanted[1], spread(1), SELL, 3, 10);
+    md_level(wanted[1], back(1), SELL, 1100, 10);
+
+    wait_sent();
+    finish_check("implied_stp_heads");
+    for (int view = 0; view < 2; view++) begin
+      report_t reports[$];
+      int instruments[$], reasons[$];
+      logic [63:0] at;
+      model_view = view;
+      check_implied_fills("implied_stp_heads");
+      expect_md(seq_at(aggressor), wanted[0], "cancel aggressor, both heads");
+      expect_md(seq_at(both), wanted[1], "cancel both, both heads");
+      check(count_reports(RPT_CANCELLED, C_STP_AGGRESSOR, seq_at(aggressor)) == 1 &&
+            count_reports(RPT_CANCELLED, C_STP_RESTING, seq_at(aggressor)) == 0,
+            "cancel aggressor: the taker alone is cancelled");
+      at = seq_at(both);
+      view_reports(reports);
+      foreach (reports[i])
+        if (reports[i].kind == RPT_CANCELLED && reports[i].global_seq == at) begin
+          instruments.push_back(int'(reports[i].instrument));
+          reasons.push_back(int'(reports[i].reason));
+        end
+      check(instruments.size() == 3 && instruments[0] == spread(1) && instruments[1] == back(1) &&
+            instruments[2] == front(1) && reasons[0] == C_STP_RESTING && reasons[1] == C_STP_RESTING &&
+            reasons[2] == C_STP_AGGRESSOR,
+            $sformatf("cancel both: cancels on instruments %p with reasons %p", instruments, reasons));
+    end
+  endtask
+
   // Outright F in two spreads, as front leg of both. The low relation
   // implies asks of 1,103 and 1,105, the high one 1,104 and 1,106, so the
   // run goes low, high, low, high. The kept levels come out by spread
@@ -1820,6 +1873,7 @@ class hsm_tb_tests_implied extends hsm_tb_tests_idle;
       "implied_stp":              implied_stp();
       "implied_source_levels":    implied_source_levels();
       "implied_source_stp":       implied_source_stp();
+      "implied_stp_heads":        implied_stp_heads();
       "implied_source_alternate": implied_source_alternate();
       "implied_fill_counter":     implied_fill_counter();
       "implied_iceberg":          implied_iceberg();

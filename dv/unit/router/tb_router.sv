@@ -837,6 +837,24 @@ module tb_router
     instr_table.req = 1'b0;
   endtask
 
+  // Refused writes by code
+  // Sampled with the model's code once the design has returned the same
+  // code. Only a lane of more than 64 instruments reaches SLOTS.
+  logic [3:0] refused_status;
+
+  covergroup router_refusal_cg;
+    status_cp: coverpoint refused_status {
+      bins legs = {TBL_LEGS};
+      bins leg_full = {TBL_LEG_FULL};
+      bins same_legs = {TBL_SAME_LEGS};
+      bins slots = {TBL_SLOTS};
+      bins locked = {TBL_LOCKED};
+      bins open = {TBL_OPEN};
+    }
+  endgroup
+
+  router_refusal_cg refusal_cg = new();
+
   // Slots in use on a lane: instruments with a link
   function automatic int model_slots(int lane);
     int used;
@@ -980,6 +998,9 @@ module tb_router
     if (access_status !== want) begin
       $error("instrument %0d write outcome %0d, expected %0d", addr, access_status, want);
       errors++;
+    end else if (want != TBL_OK) begin
+      refused_status = want;
+      refusal_cg.sample();
     end
     if (access_latency != (slow ? 9 : 1)) begin
       $error("instrument %0d write acknowledged %0d cycles after the request, expected %0d",
