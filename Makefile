@@ -135,11 +135,15 @@ test-long:
 # and at most two builds run at once because each can take several GB. The
 # tests of a build start as soon as it ends, so the unit benches run while
 # the top-level build compiles. The full-size, four-lane and figure builds
-# are left out, by list or by top (doc/verification.rst, Coverage).
+# are left out, by list or by top (doc/verification.rst, Coverage). The
+# report also gives the files of implied spread matching one by one.
 COV_DIR        := $(BUILD)/coverage
 COV_LISTS      := dv/tests/tests.list $(sort $(wildcard dv/unit/*/tests.list))
 COV_SKIP       := dv/tests/hsm_tb_full.f dv/tests/hsm_tb_figures.f dv/tests/hsm_tb_l4.f
 COV_SKIP_TOPS  := tb_lane_full
+COV_FILES      := 'rtl/lane/hsm_implied*.sv' 'rtl/lane/hsm_sweep*.sv' 'rtl/lane/hsm_matcher*.sv' \
+                  rtl/lane/hsm_cancel.sv 'rtl/router/hsm_router*.sv' rtl/csr/hsm_csr_tables.sv \
+                  rtl/merger/hsm_out_merger.sv
 COV_TABLE      := $(shell sed -e 's/\#.*//' $(COV_LISTS) | awk 'NF >= 4 {print $$1 ":" $$2 ":" $$3}')
 COV_KEPT       := $(foreach row,$(COV_TABLE),$(if $(filter $(COV_SKIP) $(COV_SKIP_TOPS),$(wordlist 2,3,$(subst :, ,$(row)))),,$(row)))
 COV_TESTS      := $(foreach row,$(COV_KEPT),$(word 1,$(subst :, ,$(row))))
@@ -198,7 +202,7 @@ coverage:
 	verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat || status=1; \
 	$(PYTHON) dv/coverage/report.py $(COV_DIR)/coverage.dat --runs $(COV_DIR)/test \
 	  --exclusions dv/coverage/exclusions.txt --cover-points dv/coverage/cover_points.txt \
-	  --missed $(COV_DIR)/missed.txt || status=1; \
+	  --missed $(COV_DIR)/missed.txt --files $(COV_FILES) || status=1; \
 	exit $$status
 
 coverage-build:

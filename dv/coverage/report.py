@@ -8,6 +8,7 @@ of the testbench, the test results and the exclusions, with PASS or FAIL.
 """
 
 import argparse
+import fnmatch
 import re
 import sys
 from collections import defaultdict
@@ -83,6 +84,8 @@ def main():
     parser.add_argument("--cover-points", type=Path, required=True)
     parser.add_argument("--runs", type=Path, required=True, help="folder of the test runs")
     parser.add_argument("--missed", type=Path, help="write every missed line and branch here")
+    parser.add_argument("--files", nargs="+", metavar="GLOB",
+                        help="also print the figures of each design file matching a glob")
     args = parser.parse_args()
     root = args.root.resolve()
     failures = []
@@ -134,12 +137,15 @@ def main():
             branches[key] = max(branches[key], point["count"])
 
     figures = defaultdict(lambda: [0, 0, 0, 0])
+    file_figures = defaultdict(lambda: [0, 0, 0, 0])
     for (name, _), count in lines.items():
-        figures[unit_of[name]][0] += count > 0
-        figures[unit_of[name]][1] += 1
+        for table, key in ((figures, unit_of[name]), (file_figures, name)):
+            table[key][0] += count > 0
+            table[key][1] += 1
     for (name, *_), count in branches.items():
-        figures[unit_of[name]][2] += count > 0
-        figures[unit_of[name]][3] += 1
+        for table, key in ((figures, unit_of[name]), (file_figures, name)):
+            table[key][2] += count > 0
+            table[key][3] += 1
 
     print(f"{'Unit':12} {'Lines':<23} {'Branches':<23}")
     total = [0, 0, 0, 0]
@@ -160,6 +166,21 @@ def main():
     if missing_units:
         print(f"units without coverage points: {', '.join(missing_units)}")
     print(f"exclusions: {len(exclusions)} listed, {len(excluded)} lines left out")
+
+    # Figures per file, for the files asked for
+    if args.files:
+        chosen = [name for name in unit_of if any(fnmatch.fnmatch(name, glob) for glob in args.files)]
+        if not chosen:
+            failures.append(f"no design file matches {' '.join(args.files)}")
+        width = max([len(name) for name in chosen] + [4])
+        print(f"{'File':{width}} {'Lines':<23} {'Branches':<23}")
+        for name in sorted(chosen):
+            row = file_figures[name]
+            if not row[1]:
+                print(f"{name:{width}} no coverage points")
+                continue
+            print(f"{name:{width}} {row[0]:>6}/{row[1]:<6} {percent(row[0], row[1]):6.1f}%   "
+                  f"{row[2]:>6}/{row[3]:<6} {percent(row[2], row[3]):6.1f}%")
 
     if args.missed:
         with open(args.missed, "w") as out:
