@@ -964,13 +964,24 @@ The following table gives its figures for one instance.
    =========================== ==============================================
    Figure                      Value
    =========================== ==============================================
-   Cells                       261,940
+   Cells                       269,878
    Flops                       37,756
-   Slack before repair         +6 ps, at ``u_tops.source_ok`` (a link's
-                               implied price read by the tops step)
-   Slack of the layout         +12 ps, from ``look_instr`` to ``look_level``
+   Slack before repair         −51 ps on 122 endpoints, from the phase write
+                               port (``phase_instr``) over a net of 216
+                               loads to ``port.dirty``, and from the book
+                               ports to the best-level totals
+   Slack of the layout         +35 ps, from ``look_instr`` to ``look_level``
    estimate
    =========================== ==============================================
+
+The layout estimate meets, which is the pass criterion of ``make synth``.
+Before repair the unit misses, and inside the whole lane it misses by
+168 ps, because there the best-price write port arrives from the room flop
+of the matcher's event queue through ``go`` and the book mux, later than
+the port budget, and reaches the 64 slots over a net of 101 loads
+(``dv/known_issues.txt``). With the same measures below and the written
+price sum, one run of the unit met by 6 ps before repair and the lane
+missed by 128 ps in the price adder.
 
 Most of the flops hold per-slot copies (source best prices, instrument
 numbers and bases of every link, best-level totals and last published
@@ -980,8 +991,8 @@ published tops alone, which are 9,344 here.
 
 Before repair, synthesis times nets by their fan-out alone and leaves them
 unbuffered, so the late book ports must reach the slots through few wide
-nets. The following measures keep every path within the cycle without
-adding one to any latency.
+nets. The following measures shorten these paths without adding a cycle
+to any latency.
 
 * A best write is compared with the instrument of every slot and source
   twice, once on the book port and once on the fetched update, and the step
@@ -997,16 +1008,20 @@ adding one to any latency.
   adder.
 * The candidate registers load while the candidate is valid or a link is
   active, an enable taken from flops.
+* The implied price of each link is formed in one carry-save stage and a
+  prefix adder (``price_sum``), because inside the lane synthesis built the
+  written sum of three operands as a ripple chain of full adders.
 * The tops step takes the lowest marked rank as a one-hot vector, which
   reads its slot from a rank-to-slot table formed from the ranks. The
   quantity sums of two links use a prefix adder, because synthesis builds a
   written ``+`` there as a ripple chain, which missed the clock before
   repair.
 
-The margins are small. The same text always gives the same netlist, but
-any edit of the unit draws its cells anew, and edits elsewhere in the unit
-have moved the candidate, tops and dirty-flag paths by up to 100 ps either
-way. Every edit of the unit therefore needs ``make synth`` again.
+The same text always gives the same netlist, but any edit of the unit
+draws its cells anew, and edits elsewhere in the unit have moved the
+candidate, tops, totals and dirty-flag paths by up to 100 ps either way
+before repair. Every edit of the unit therefore needs ``make synth``
+again.
 
 Tests
 -----
@@ -1418,6 +1433,8 @@ the units that each contains.
    ``sweep``        ``hsm_pnr_sweep``             ``hsm_sweep`` with the FOK sums
    ``uncross``      ``hsm_pnr_uncross``           ``hsm_uncross`` with the price search
    ``auction``      ``hsm_auction``               Price search alone
+   ``implied``      ``hsm_pnr_implied``           ``hsm_implied`` with 8 relation
+                                                  slots
    ================ ============================= ======================================
 
 The command engine (``hsm_matcher_command``) and the book mux
@@ -1432,23 +1449,32 @@ laid out alone. Every port is timed with the unit budgets of
 ``syn/hsm_unit.sdc``.
 
 The following table gives the result of the matcher layout in ``make pnr``
-and ``make equiv`` on the release tree.
+and ``make equiv`` on the release 1.1 tree.
 
 .. table:: Matcher layout
 
    ========================= ===========================================
    Quantity                  Value
    ========================= ===========================================
-   Cells                     47,141 after synthesis, 51,711 after layout
-   Area, utilization         8,081 µm², 43%
-   WC setup, hold slack      +77 ps, +66 ps
-   BC setup, hold slack      +387 ps, +15 ps
-   Routed nets               54,630 of 54,630
+   Cells                     62,459 after synthesis, 68,861 after layout
+   Area, utilization         10,533 µm², 43%
+   WC setup, hold slack      +38 ps, +62 ps
+   BC setup, hold slack      +376 ps, +16 ps
+   Routed nets               72,687 of 72,687
    Router DRC violations     0
-   Equivalence with the RTL  Proved, 34 s
+   Equivalence with the RTL  Proved, 40 s
    ========================= ===========================================
 
-Before repair, the synthesis of this layout missed the clock by 224 ps on
+The implied unit is laid out with 8 of its 64 relation slots, from the
+same configuration and port budgets, because it has 269,878 cells at 64
+slots and full size and 35,516 at 8 slots and 64 instruments. Every
+per-slot array follows the slot count and no port width depends on it
+(Implied unit, Flops and timing). On the release 1.1 tree the layout has
+38,365 cells in 5,106 µm² at 53% utilization, meets WC setup and hold by
++202 ps and +75 ps and BC by +441 ps and +34 ps, has no DRC violation and
+is proved equal to its RTL.
+
+On the release 1.0 tree, before repair, the synthesis of this layout missed the clock by 224 ps on
 36 endpoints. Of these, 35 start at the room inputs (``out_room``,
 ``store_write_room``, ``ladder_write_room``) and reach the event hold
 register and the uncross registers through ``go``. A room input arrives at

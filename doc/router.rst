@@ -414,7 +414,11 @@ acknowledged in the cycle after it is raised, that every window write is
 acknowledged within 9 cycles, that a table write never meets a message in
 the pipeline and that two relation writes to a lane are at least 8 cycles
 apart. The testbench checks the acknowledge of every write at exactly 1 or
-9 cycles after the request. The following table gives the tests.
+9 cycles after the request, and the covergroup ``router_refusal_cg`` counts
+every refused write by its code once the design has returned the code of
+the model. SLOTS is reached only here, because only this testbench has
+lanes of more than 64 instruments in a coverage build. The following table
+gives the tests.
 
 .. table:: Router tests
 
