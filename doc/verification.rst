@@ -388,9 +388,10 @@ the list and is tracked as a known issue.
                                 instrument
    top_sram_accesses            Target 3, lane SRAM accesses per   printed figures                   fail, target
                                 add and cancel                                                       missed
-   top_activity_heartbeats      Target 3, heartbeats only, RAM     printed figures                   pass
-                                part (``make activity`` runs it
-                                on the netlist for the flops)
+   top_activity_heartbeats      Target 3, heartbeats only with     printed figures, implied tops of  pass
+                                two strips of spreads, RAM part    the spreads, nothing released in
+                                (``make activity`` runs it on the  the window
+                                netlist for the flops)
    top_apb_timing               Register access timing, every      wait states per register group,   pass
                                 register group and both table      session hold-off under line rate,
                                 windows, session hold-off bound,   INSTR_CMD read at 2 wait states
@@ -436,6 +437,8 @@ this tree.
                                    on cancel
    top_implied_stp                 Each STP mode mid-sweep on the first and      pass
                                    the second source and on both heads
+   top_implied_stp_heads           Cancel aggressor and cancel both when both    pass
+                                   source heads belong to the aggressor's firm
    top_implied_source_levels       Source level updates: several fills at one    pass
                                    pair of levels, runs ended by a real level,
                                    the limit and an IOC remainder, a level
@@ -758,12 +761,15 @@ a table write to one of its instruments.
 
 Two tests require a compared cycle on their checkers, and fail if a checker
 they name has none or if none is bound. ``top_activity_heartbeats`` names
-every checker of the engine, with heartbeats on every port and one lane.
+every checker of the engine, with spreads configured, heartbeats on every
+port and one lane. Its counts cover the heartbeat window alone, because the
+set-up keeps the lane busy, and the four checkers of the implied unit must
+compare their buses in every cycle of the window.
 ``top_idle_lane_disabled`` runs 2,000 random messages with backpressure on
 four lanes. LANE_ENABLE clears lane 2, and the 48 instruments that the
 traffic names are on lanes 0, 1 and 3. The 16 instruments of lane 2 get only
 adds that the router rejects (LANE_DISABLED). The model checks every output,
-and the test names the checkers of lane 2. Both counts cover the whole run,
+and the test names the checkers of lane 2. Its counts cover the whole run,
 configuration included. The netlist run of the heartbeat test
 (``make activity``) has no bound checkers and prints that the idle hold was
 not checked. The following table gives the results of ``make test``.
@@ -773,9 +779,9 @@ not checked. The following table gives the results of ``make test``.
    ========================= ======================== ====================== ========
    Test                      Checkers named           Fewest cycles compared Result
    ========================= ======================== ====================== ========
-   top_activity_heartbeats   53 (21 lane, 16 ingress, 3,650                  pass
+   top_activity_heartbeats   57 (25 lane, 16 ingress, 2,000, the window      pass
                              16 register block)
-   top_idle_lane_disabled    21 on lane 2 (disabled)  12,745                 pass
+   top_idle_lane_disabled    25 on lane 2 (disabled)  12,745                 pass
    ========================= ======================== ====================== ========
 
 In ``top_idle_lane_disabled`` the enabled lanes compared at least 7,161
@@ -844,11 +850,11 @@ both figures, and every bin of every planned cover point must be hit.
    =========================== ===========
 
 The tests of three file lists and one unit top do not run under
-Verilator. They are ``top_auction_open_all`` of ``dv/tests/hsm_tb_full.f``,
-``top_hot_instrument``, ``top_sram_accesses`` and
-``top_activity_heartbeats`` of ``dv/tests/hsm_tb_figures.f``, the 13
-four-lane tests of ``dv/tests/hsm_tb_l4.f`` and the four tests of the
-full-size lane bench ``tb_lane_full``. Each of these needs a build of its
+Verilator. They are the two tests of ``dv/tests/hsm_tb_full.f``
+(``top_auction_open_all`` and ``top_implied_table_slots``), the six of
+``dv/tests/hsm_tb_figures.f``, the 18 four-lane tests of
+``dv/tests/hsm_tb_l4.f`` and the four tests of the full-size lane bench
+``tb_lane_full``. Each of these needs a build of its
 own, at the full size, with the lane probe or with four lanes, and a
 four-lane build alone took longer to compile than the time budget of the
 coverage step. The RTL they run is
@@ -873,7 +879,20 @@ coverage file. The covergroups sample message types at ingress, reject and
 cancel reasons and phases from the observed outputs, auction updates with
 and without volume and their surplus side, fills per add and levels swept
 from the model, ports that hold TREADY low while a beat waits, and stalls
-on the report, market-data, AW and W channels.
+on the report, market-data, AW and W channels. The implied covergroups of
+the Testbench section are planned points as well, and ``implied_stp_cg``
+crosses the mode with the same-firm heads. ``top_implied_stp`` reaches
+seven of the nine bins of that cross, and ``top_implied_stp_heads`` the two
+in which both heads belong to the aggressor's firm.
+
+The refusal code SLOTS needs a lane of more than 64 instruments, which no
+top-level build of ``make coverage`` has. The router bench ``tb_router``
+has four lanes of 256 instruments, so it has a planned point of its own,
+``router_refusal_cg.status_cp``, with a bin for each code that the router
+returns (LEGS, LEG_FULL, SAME_LEGS, SLOTS, LOCKED and OPEN). A refused
+window write is sampled with the code of the bench's rule model once the
+router has returned the same code, and ``router_relations`` refuses four
+writes with SLOTS.
 
 ``make coverage`` fails on a build failure, a test failure under Verilator,
 a run without a coverage file, a planned cover point absent from the data
@@ -919,30 +938,38 @@ asserted through the loop and drops it once after it, which checks the
 same flags, and ``order_store_large`` passes under Verilator (seeds 1 to 3,
 built with the options of ``make coverage``) and in the simulator.
 
-The following table gives the figures of ``make coverage`` within one run
-of ``.ci/run`` on a fresh clone of the release tree, with an empty home
-folder. Of the 188 tests it ran, 187 passed, and ``order_store_scan``
-failed under Verilator alone, as listed in ``dv/known_issues.txt``. The
-step took 788 s beside the other steps, builds included. The tests of the
-top ``tb_lane_full`` are left out, as the other full-size builds are,
-because ``lane_full_random`` (the full-size lane bench, compiled without
-optimization) ran past the 300 s limit of the runner in an earlier run.
+The following table gives the figures of one ``make coverage`` run with
+``JOBS=3`` on the tree of release 1.1, beside other work on the eight-core
+build machine. The step took 52 minutes, builds included. Of the 238 tests
+it ran, 233 passed and ``order_store_scan`` failed as listed. The build of
+``tb_lane_layout`` failed on a ``hsm_implied.sv`` that was being changed at
+that moment, so ``lane_mass_refill`` and ``lane_random_refill`` did not
+run, and ``lane_random_refill_small`` and ``lane_random_uncross_small`` ran
+past the 300 s limit of the runner at a load of about 25. These four were
+run again with the same options, on the ``tb_lane_layout`` build made
+afterwards and on the ``tb_lane_small`` build of the run, and passed
+(``lane_random_refill_small`` in 261 s and ``lane_random_uncross_small`` in
+293 s at a load of about 12). Their coverage files are merged into the
+figures. The tests of the top ``tb_lane_full`` are left out, as the other
+full-size builds are, because ``lane_full_random`` (the full-size lane
+bench, compiled without optimization) ran past the 300 s limit of the
+runner in an earlier run.
 
 .. table:: Coverage of the RTL (``make coverage``)
 
    =========== =================== ===================
    Unit        Lines               Branches
    =========== =================== ===================
-   csr         232/232 (100%)      106/107 (99.1%)
+   csr         252/252 (100%)      112/113 (99.1%)
    ingress     362/362 (100%)      168/169 (99.4%)
    journal     279/291 (95.9%)     141/148 (95.3%)
-   lane        2657/2668 (99.6%)   1043/1063 (98.1%)
+   lane        4359/4394 (99.2%)   2135/2229 (95.8%)
    lib         89/89 (100%)        69/70 (98.6%)
-   merger      195/195 (100%)      95/95 (100%)
-   router      518/521 (99.4%)     225/228 (98.7%)
+   merger      216/216 (100%)      102/102 (100%)
+   router      750/753 (99.6%)     354/357 (99.2%)
    sequencer   171/171 (100%)      84/85 (98.8%)
-   top         15/15 (100%)        9/9 (100%)
-   Total       4518/4544 (99.4%)   1940/1974 (98.3%)
+   top         22/22 (100%)        13/13 (100%)
+   Total       6500/6550 (99.2%)   3178/3286 (96.7%)
    =========== =================== ===================
 
 The folders ``rtl/if`` and ``rtl/pkg`` hold no coverage points, because
@@ -950,8 +977,63 @@ interfaces hold no statements and Verilator counts none inside the package
 functions. The journal misses the carry of its 64-bit formed and committed
 record counters into their high halves. Both reset to zero with no load
 path, and the low half wraps only after 2^32 records, so no test reaches
-them. They stay in the figure as misses. All 129 bins of the 28 planned
-cover points are hit.
+them. They stay in the figure as misses. All 168 bins of the 39 planned
+cover points of the run are hit, SLOTS of ``router_refusal_cg`` included.
+The cross of ``implied_stp_cg`` and ``top_implied_stp_heads`` were added
+after the run, and their bins were checked in the simulator, where
+``top_implied_stp`` reports 93% of ``implied_stp_cg`` and
+``top_implied_stp_heads`` 41%, as the samples of each test give.
+
+Three files of the implied unit (``hsm_implied.sv``,
+``hsm_implied_sides.sv`` and ``hsm_implied_tops.sv``) changed during the
+run. The top-level and lane builds therefore hold an earlier version of
+them than the implied unit and lane relation benches. The merged data keep
+the points of each version at their own line numbers, so a point counts as
+missed where only the tests of the other version reached it. Their merged
+figures (``hsm_implied.sv`` 87.4% and ``hsm_implied_sides.sv`` 86.4% of
+branches) are a measure of neither version, and the lane figure above
+carries the same error. For these three files the following table gives the runs of
+``tb_implied`` and ``tb_lane_relation`` alone, which were built from one
+version. Every other file has the merged figure of the run. The table
+covers the files of the lane, router, register block and merger that
+implied matching added or changed, in ``rtl/lane``, ``rtl/router``,
+``rtl/csr`` and ``rtl/merger``. ``dv/coverage/report.py`` prints such a
+table with ``--files`` and a glob for each file.
+
+.. table:: Coverage of the files of implied matching
+
+   =================================== =================== ===================
+   File                                Lines               Branches
+   =================================== =================== ===================
+   ``hsm_implied.sv``                  167/167 (100%)      107/107 (100%)
+   ``hsm_implied_config.sv``           100/100 (100%)      52/52 (100%)
+   ``hsm_implied_look.sv``             27/27 (100%)        7/7 (100%)
+   ``hsm_implied_sides.sv``            109/109 (100%)      83/83 (100%)
+   ``hsm_implied_tops.sv``             216/216 (100%)      134/135 (99.3%)
+   ``hsm_sweep.sv``                    357/357 (100%)      126/126 (100%)
+   ``hsm_sweep_fok_check.sv``          97/97 (100%)        40/40 (100%)
+   ``hsm_sweep_hand_off.sv``           85/85 (100%)        6/6 (100%)
+   ``hsm_sweep_implied.sv``            255/255 (100%)      101/101 (100%)
+   ``hsm_sweep_implied_heads.sv``      98/98 (100%)        48/48 (100%)
+   ``hsm_sweep_implied_held.sv``       46/46 (100%)        24/24 (100%)
+   ``hsm_sweep_implied_port.sv``       186/186 (100%)      36/36 (100%)
+   ``hsm_matcher.sv``                  101/101 (100%)      50/50 (100%)
+   ``hsm_matcher_aggressor.sv``        109/109 (100%)      29/29 (100%)
+   ``hsm_matcher_command.sv``          303/303 (100%)      136/138 (98.6%)
+   ``hsm_cancel.sv``                   371/371 (100%)      110/110 (100%)
+   ``hsm_router.sv``                   189/189 (100%)      96/97 (99.0%)
+   ``hsm_router_table.sv``             210/210 (100%)      114/114 (100%)
+   ``hsm_csr_tables.sv``               97/97 (100%)        46/46 (100%)
+   ``hsm_out_merger.sv``               186/186 (100%)      56/56 (100%)
+   =================================== =================== ===================
+
+``hsm_implied_tops.sv`` misses, in every build, the ask side of the
+level that a tops fetch captures from the book look. The matcher command
+stage misses the implied else of two waits, a resting add before the
+store has answered with a slot or with none, and a tops step queued
+behind the one before it. The router misses the case of an issued message
+with neither a direct event nor a lane command left. No line of these
+files is excluded.
 
 Corner cases
 ------------
@@ -1160,18 +1242,34 @@ testbench parameters).
 A probe is bound into every flip-flop cell of the library and counts the
 rising clock edges at its cell. A flop behind a closed gate sees no edge,
 a flop behind an open gate sees one, and a flop without a gate sees one in
-every cycle, so an ungated flop counts as active in every cycle. The test
-loads small tables, sends one heartbeat per port every 64 cycles (one every
-4 cycles at the engine), waits 600 cycles and then counts over a window of
-512 cycles, eight heartbeat periods, that opens and closes at falling clock
-edges. On the release tree the netlist run of about 1,500 cycles took
-23 s. The figure is the number of edges divided by flops times cycles, and
-the test fails at 5% or above. It
-also fails when no flop cell was probed, and ``dv/activity_report.py``
-fails when the number of probed flops differs from the number of flop
-cells in the netlist. The RAM part counts the enables of every RAM macro in
-the netlist run and the accesses of every RAM wrapper in the RTL run
-(``top_activity_heartbeats``), and each must be 0.
+every cycle, so an ungated flop counts as active in every cycle.
+
+The target holds with spreads configured, so the test first loads the first
+two strips of the spread table of the continuous-matching tests, with one
+session a port. They hold eight outrights, the six calendar spreads between
+them and two outrights without spreads, on the lane of the build. A phase
+change of each leg and spread to OPEN activates all six relations, one
+instrument at a time, because a phase change of every instrument walks the
+whole table. A bid at level 100 and an ask at level 140 then rest on every
+leg, so that each spread has an implied bid and ask. After a report for
+each of the 30 set-up messages and 100 cycles without an output beat or a
+journal burst, the test sends one heartbeat per port every 64 cycles (one
+every 4 cycles at the engine), waits 600 cycles and then counts over a
+window of 512 cycles, eight heartbeat periods, that opens and closes at
+falling clock edges. The figure is the number of edges divided by flops
+times cycles, and the test fails at 5% or above. It also fails when no flop
+cell was probed, and ``dv/activity_report.py`` fails when the number of
+probed flops differs from the number of flop cells in the netlist. The RAM
+part counts the enables of every RAM macro in the netlist run and the
+accesses of every RAM wrapper in the RTL run (``top_activity_heartbeats``),
+and each must be 0.
+
+Every output is compared with the model, as in the other tests. The test
+also requires that only the set-up messages are released, that no report,
+market-data beat or journal burst leaves in the window, and that the last
+implied top of each spread side at the market-data port has the level and
+quantity worked out from the leg orders (the front bid less the back ask and
+the front ask less the back bid, each with the smaller source quantity).
 
 The flops clocked in every cycle of the window are written to
 ``build/activity/always.txt``. ``dv/activity_report.py`` groups them by the
@@ -1221,8 +1319,8 @@ cycle. A group with a synchronous reset also has its gate open while
 
 The gate enables come from flops or from the same terms that already drive
 the enables of the flops behind them. The build of ``make activity`` with
-these gates meets the clock by the layout estimate of synthesis, with 76 ps
-to spare on the release tree.
+these gates met the clock by the layout estimate of synthesis, with 76 ps
+to spare, on the release tree, and by 32 ps on this tree.
 
 The following table gives the flops that are still clocked in every cycle
 of the window, with the reason each stays without a gate.
@@ -1242,13 +1340,29 @@ of the window, with the reason each stays without a gate.
                                                                       (pop, session flag lookup).
    hsm_ingress           16     ``enable_q``                          Edge detect of the port enable,
                                                                       loaded on its own value change.
-   Lane engines          99     States of the matcher, sweep, cancel  The lane clock runs while the
-                                and auction, ``post`` of the          lane is enabled. Each state
-                                matcher, one-bit flags and stage      loads its next value, and each
-                                valids                                flag or valid has an enable of
+   Lane engines          111    States of the matcher, sweep, cancel, The lane clock runs while the
+                                auction and implied hand-off of the   lane is enabled. Each state
+                                sweep, ``post`` of the matcher,       loads its next value, and each
+                                one-bit flags and stage valids        flag or valid has an enable of
                                                                       its own, often its own value
                                                                       change.
-   hsm_router,           37     Stage valids, table and phase flags,  One-bit flags, each with an
+   hsm_implied,          707    ``link_active``, ``link_mark``,       Flags of one or two bits a
+   hsm_implied_sides            ``link_valid``, ``own_touched``,      relation slot, with enables that
+                                ``prefer_second``, ``slot_open``,     synthesis leaves without a gate.
+                                ``slot_used``, ``own_change``, three  The RTL has no gate of its own
+                                one-bit flags                         for them.
+   hsm_implied           280    ``cand_valid_q``, ``cand_level_q``,   The candidate of a slot loads in
+                                ``cand_link_q`` of the 14 slots with  every cycle while a link of the
+                                an active link                        slot is active, an enable from
+                                                                      flops that keeps the candidate
+                                                                      off the late book ports.
+   hsm_implied_config,   131    ``related`` and ``cand_match``, one   No enable, so they load in every
+   hsm_implied_look             bit a relation slot, and ``state`` of cycle.
+                                hsm_implied_config
+   hsm_implied_tops      12     State, ``queue_tail`` and six         The state and the queue pointer
+                                one-bit flags                         load in every cycle, and each
+                                                                      flag has an enable of its own.
+   hsm_router,           42     Stage valids, table and phase flags,  One-bit flags, each with an
    hsm_router_look,             pointers and ``drained`` of the       enable of its own, and FIFO
    hsm_router_walk,             input FIFO                            pointers as in the merger.
    hsm_fifo_flop
@@ -1267,24 +1381,34 @@ of the window, with the reason each stays without a gate.
                                 ``table_write_q``
    ===================== ====== ===================================== ==================================
 
-The following table gives the result of ``make activity`` on the release
-tree, which took 6 minutes. The RTL run is ``top_activity_heartbeats`` of
-``make test``.
+The implied unit holds 1,130 of these flops. The flags of all 64 relation
+slots are among them, although the two strips use 14, so they are clocked
+whatever the table holds. The candidates add ten flops a side for every
+slot with an active link.
+
+The following table gives the result of ``make activity`` on this tree,
+with the two strips configured as above. It took 11 minutes, of which
+synthesis took 5 and the netlist run of 3,364 cycles the rest. The lane
+engines row counts the flops under the lane outside the implied unit. The RTL run
+is ``top_activity_heartbeats`` of ``make test``.
 
 .. table:: Activity with heartbeats only
 
    ======================================== ========= =====================
    Quantity                                 Target    Measured
    ======================================== ========= =====================
-   Flops clocked a cycle, mean              under 5%  0.38% of 146,769
-   Flops clocked a cycle, worst cycle       none      0.40%
-   Flops clocked in every cycle             none      449
+   Flops clocked a cycle, mean              under 5%  0.90% of 189,829
+   Flops clocked a cycle, worst cycle       none      0.96%
+   Flops clocked in every cycle             none      1,602
+   Of these, in the implied unit            none      1,130
    Of these, in the sequencer               none      184
-   Of these, in the lane                    none      99
+   Of these, in the lane engines            none      111
    Of these, in the ingress                 none      16, and 32 in its
                                                       RAM wrappers
-   RAM macro enables                        0         0 of 340 macros
+   RAM macro enables                        0         0 of 341 macros
    RAM wrapper accesses (RTL run)           0         0
+   Idle hold cycles compared in the         2,000     2,000 on each of the
+   window, implied unit (RTL run)                     four checkers
    ======================================== ========= =====================
 
 Formal Proofs
@@ -1932,6 +2056,49 @@ listed in ``dv/mutants/equivalent.txt`` counts only when the equivalence
 checker proves the mutated module equal to the clean one in the same run,
 with the whole module taken as one partition. As a control, the same proof
 run on the killed mutant m035 fails.
+
+A unit's share of the 30 faults follows its share of the logic lines of the
+RTL. The implied unit (``rtl/lane/hsm_implied*.sv``, 1,624 of 15,537 logic
+lines) gives 30 × 1,624 / 15,537 = 3.1 faults, rounded up to 4 so that half
+of them are control lines. The implied sweep
+(``rtl/lane/hsm_sweep_implied*.sv``, 1,155 lines) gives 2.2, so 2. The
+following table gives these six rows and the tests that kill them.
+
+.. table:: Mutants of the implied unit and the implied sweep
+
+   ==== ============================== ================ ====================
+   Row  File                           Fault            Killed by
+   ==== ============================== ================ ====================
+   m045 ``hsm_implied_config.sv``      invert-condition ``implied_random_1``
+   m046 ``hsm_implied_tops.sv``        swap-state       ``implied_random_1``
+   m047 ``hsm_implied.sv``             swap-and-or      ``implied_random_1``
+   m048 ``hsm_implied.sv``             flip-bit         ``implied_random_1``
+   m049 ``hsm_sweep_implied.sv``       swap-and-or      ``sweep_implied``
+   m050 ``hsm_sweep_implied_held.sv``  off-by-one       ``sweep_implied``
+   ==== ============================== ================ ====================
+
+In the implied unit, m045 leaves every related flag clear, which the unit's
+checker reports, m046 leaves a tops step that needs no fetch idle, which
+the bench reports as a step that never ends, and under m047 and m048
+the implied tops differ from those of the reference model. The implied
+sweep rows were drawn with ``lane_relation_fill``, which passes both of
+them, because it has one relation and no self-trade cancel.
+``sweep_implied`` kills both. Under m049 a self-trade cancel that empties a
+source level is always followed by a cancel of the source B head, whatever
+its firm and also after a cancel of B itself, so the random sweeps of the
+test differ from the reference sweep and a slot is freed twice. Under m050
+the spread of the first relation is never stored, so a candidate latched
+again in the same run takes the second relation and its held levels are
+reported twice. From unknown values the choice of the next held event stays
+unknown and the sweep never ends, which is how the test fails in the
+simulator. From a random start state the test sees the extra level events
+instead.
+
+One run of ``make mutants`` with ``JOBS=2`` on this tree took 540 s. Of its
+45 rows, 40 were killed, 3 proved equivalent and 1 was waived. The line of
+m048 had moved from 329 to 371, and its text also stands on line 393, so
+the run could not place the fault and reported its line as gone. Applied at
+line 371 in a run of its own, m048 is killed by ``implied_random_1``.
 
 Running
 =======
