@@ -494,10 +494,10 @@ this tree.
    =============================== ============================================ ========
 
 The missed figure is listed in ``dv/known_issues.txt``. On this tree
-``make test-long`` ran the five long runs, at most two at a time, in 416 to 816 s
-each beside other simulations, and all passed. They gave 4,938 to 6,248
-implied fills a seed, each equal to the model's, among 27,747 to 31,602
-fills and about 14,500 phase updates. Running all five at once on the
+``make test-long JOBS=2`` ran the five long runs, two at a time, in 324 to
+540 s each beside other simulations, and all passed. They gave 4,938 to
+6,248 implied fills a seed, each equal to the model's, among 27,747 to
+31,602 fills and 14,139 to 14,866 phase updates. Running all five at once on the
 8-core machine beside other simulations ran out of memory.
 
 Session protection and counters
@@ -938,22 +938,17 @@ asserted through the loop and drops it once after it, which checks the
 same flags, and ``order_store_large`` passes under Verilator (seeds 1 to 3,
 built with the options of ``make coverage``) and in the simulator.
 
-The following table gives the figures of one ``make coverage`` run with
-``JOBS=3`` on the tree of release 1.1, beside other work on the eight-core
-build machine. The step took 52 minutes, builds included. Of the 238 tests
-it ran, 233 passed and ``order_store_scan`` failed as listed. The build of
-``tb_lane_layout`` failed on a ``hsm_implied.sv`` that was being changed at
-that moment, so ``lane_mass_refill`` and ``lane_random_refill`` did not
-run, and ``lane_random_refill_small`` and ``lane_random_uncross_small`` ran
-past the 300 s limit of the runner at a load of about 25. These four were
-run again with the same options, on the ``tb_lane_layout`` build made
-afterwards and on the ``tb_lane_small`` build of the run, and passed
-(``lane_random_refill_small`` in 261 s and ``lane_random_uncross_small`` in
-293 s at a load of about 12). Their coverage files are merged into the
-figures. The tests of the top ``tb_lane_full`` are left out, as the other
-full-size builds are, because ``lane_full_random`` (the full-size lane
-bench, compiled without optimization) ran past the 300 s limit of the
-runner in an earlier run.
+The following table gives the figures of the coverage step of one
+``.ci/run`` on a fresh clone of the tree of release 1.1, with an empty home
+folder and the other steps beside it on the eight-core machine. The step
+took 50 minutes, builds included. All 238 tests it ran passed, and
+``order_store_scan`` failed under Verilator as listed. The random lane
+runs took up to 443 s there and have a wall-clock limit of 900 s, and the
+longest runs of the implied unit bench took 528 s (``implied_full_random``)
+and 826 s (``implied_random_long``) and have a limit of 1,800 s. The tests of the top
+``tb_lane_full`` are left out, as the other full-size builds are, because
+``lane_full_random`` (the full-size lane bench, compiled without
+optimization) ran past the 300 s limit of the runner in an earlier run.
 
 .. table:: Coverage of the RTL (``make coverage``)
 
@@ -963,13 +958,13 @@ runner in an earlier run.
    csr         252/252 (100%)      112/113 (99.1%)
    ingress     362/362 (100%)      168/169 (99.4%)
    journal     279/291 (95.9%)     141/148 (95.3%)
-   lane        4359/4394 (99.2%)   2135/2229 (95.8%)
+   lane        4065/4074 (99.8%)   1733/1754 (98.8%)
    lib         89/89 (100%)        69/70 (98.6%)
    merger      216/216 (100%)      102/102 (100%)
    router      750/753 (99.6%)     354/357 (99.2%)
    sequencer   171/171 (100%)      84/85 (98.8%)
    top         22/22 (100%)        13/13 (100%)
-   Total       6500/6550 (99.2%)   3178/3286 (96.7%)
+   Total       6206/6230 (99.6%)   2776/2811 (98.8%)
    =========== =================== ===================
 
 The folders ``rtl/if`` and ``rtl/pkg`` hold no coverage points, because
@@ -977,38 +972,23 @@ interfaces hold no statements and Verilator counts none inside the package
 functions. The journal misses the carry of its 64-bit formed and committed
 record counters into their high halves. Both reset to zero with no load
 path, and the low half wraps only after 2^32 records, so no test reaches
-them. They stay in the figure as misses. All 168 bins of the 39 planned
-cover points of the run are hit, SLOTS of ``router_refusal_cg`` included.
-The cross of ``implied_stp_cg`` and ``top_implied_stp_heads`` were added
-after the run, and their bins were checked in the simulator, where
-``top_implied_stp`` reports 93% of ``implied_stp_cg`` and
-``top_implied_stp_heads`` 41%, as the samples of each test give.
+them. They stay in the figure as misses. All 177 bins of the 40 planned
+cover points are hit, the cross of ``implied_stp_cg`` and SLOTS of
+``router_refusal_cg`` included. Four exclusions leave 36 lines out.
 
-Three files of the implied unit (``hsm_implied.sv``,
-``hsm_implied_sides.sv`` and ``hsm_implied_tops.sv``) changed during the
-run. The top-level and lane builds therefore hold an earlier version of
-them than the implied unit and lane relation benches. The merged data keep
-the points of each version at their own line numbers, so a point counts as
-missed where only the tests of the other version reached it. Their merged
-figures (``hsm_implied.sv`` 87.4% and ``hsm_implied_sides.sv`` 86.4% of
-branches) are a measure of neither version, and the lane figure above
-carries the same error. For these three files the following table gives the runs of
-``tb_implied`` and ``tb_lane_relation`` alone, which were built from one
-version. Every other file has the merged figure of the run. The table
-covers the files of the lane, router, register block and merger that
-implied matching added or changed, in ``rtl/lane``, ``rtl/router``,
-``rtl/csr`` and ``rtl/merger``. ``dv/coverage/report.py`` prints such a
-table with ``--files`` and a glob for each file.
+The report also prints the files of the lane, router, register block and
+merger that implied matching added or changed (``--files``). The following
+table gives them from the same run.
 
 .. table:: Coverage of the files of implied matching
 
    =================================== =================== ===================
    File                                Lines               Branches
    =================================== =================== ===================
-   ``hsm_implied.sv``                  167/167 (100%)      107/107 (100%)
+   ``hsm_implied.sv``                  181/181 (100%)      111/111 (100%)
    ``hsm_implied_config.sv``           100/100 (100%)      52/52 (100%)
    ``hsm_implied_look.sv``             27/27 (100%)        7/7 (100%)
-   ``hsm_implied_sides.sv``            109/109 (100%)      83/83 (100%)
+   ``hsm_implied_sides.sv``            79/79 (100%)        46/46 (100%)
    ``hsm_implied_tops.sv``             216/216 (100%)      134/135 (99.3%)
    ``hsm_sweep.sv``                    357/357 (100%)      126/126 (100%)
    ``hsm_sweep_fok_check.sv``          97/97 (100%)        40/40 (100%)
@@ -2094,11 +2074,10 @@ unknown and the sweep never ends, which is how the test fails in the
 simulator. From a random start state the test sees the extra level events
 instead.
 
-One run of ``make mutants`` with ``JOBS=2`` on this tree took 540 s. Of its
-45 rows, 40 were killed, 3 proved equivalent and 1 was waived. The line of
-m048 had moved from 329 to 371, and its text also stands on line 393, so
-the run could not place the fault and reported its line as gone. Applied at
-line 371 in a run of its own, m048 is killed by ``implied_random_1``.
+The mutant step of one ``.ci/run`` on a fresh clone of this tree ran all
+45 rows. Of these, 41 were killed, 3 proved equivalent and 1 was waived.
+The text of m048 stands on two lines of ``hsm_implied.sv``, so its row
+names the line of the spread member, where it was drawn.
 
 Running
 =======
@@ -2121,13 +2100,14 @@ messages, at most 2,000 more, before the floor is checked on the model's
 count, because phase changes that leave most instruments in PREOPEN give
 some streams too few uncrosses. The long random runs of
 200,000 messages are listed in ``dv/tests/long.list`` and run by
-``make test-long`` outside continuous integration. On the release tree all
-five seeds pass, with about 190,000 messages released each (the rest are
+``make test-long`` outside continuous integration. On this tree all five
+seeds pass, with about 190,000 messages released each (the rest are
 heartbeats) and about 349,000 reports and 280,000 updates compared.
 
 The five runs with phase changes (``long_auction_random_s1`` to ``s5``)
 change the phase of an instrument in 1% of the messages, ``s5`` on four
-lanes. The following table gives these runs on the release tree.
+lanes. The following table gives these runs on this tree, whose counts
+equal those of the release 1.0 tree run for run.
 
 .. table:: Long runs with phase changes
 
@@ -2142,9 +2122,8 @@ lanes. The following table gives these runs on the release tree.
    long_auction_random_s5   190,061  3,241     1,704      5,178    280,390 225,575
    ======================== ======== ========= ========== ======== ======= =======
 
-All five pass with the counts above, as do the other seven runs of
-``make test-long``. The counts equal those of the tree before the last
-round of RTL changes.
+All five pass with the counts above, as do the other twelve runs of
+``make test-long``.
 
 Continuous Integration
 ======================
