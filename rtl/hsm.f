@@ -6,5 +6,6 @@
 -f rtl/router/router.f
 -f rtl/lane/lane.f
 -f rtl/merger/merger.f
+-f rtl/mirror/mirror.f
 -f rtl/csr/csr.f
 rtl/top/hsm_top.sv

@@ -6,6 +6,7 @@
 -f rtl/router/router_chk.f
 -f rtl/lane/lane_chk.f
 -f rtl/merger/merger_chk.f
+-f rtl/mirror/mirror_chk.f
 -f rtl/csr/csr_chk.f
 rtl/lib/hsm_hold_chk.sv
 rtl/lib/hsm_hold_stats_pkg.sv

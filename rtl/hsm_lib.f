@@ -10,6 +10,9 @@ rtl/if/hsm_event_if.sv
 rtl/if/hsm_table_if.sv
 rtl/if/hsm_cfg_if.sv
 rtl/if/hsm_stat_if.sv
+rtl/if/hsm_mirror_if.sv
+rtl/if/hsm_mirror_digest_if.sv
+rtl/if/hsm_mirror_stream_if.sv
 rtl/lib/hsm_ram_sp.sv
 rtl/lib/hsm_ram_1r1w.sv
 rtl/lib/hsm_fifo_flop.sv

@@ -26,6 +26,18 @@ module hsm_top
     output logic                              md_tvalid,
     input  logic                              md_tready,
     output logic                              md_tlast,
+    output logic [    BEAT_W-1:0]             mir_out_tdata,
+    output logic [MIR_USER_W-1:0]             mir_out_tuser,
+    output logic                              mir_out_tvalid,
+    input  logic                              mir_out_tready,
+    output logic                              mir_out_tlast,
+    output logic [   2*SEQ_W-1:0]             mir_out_published,
+    input  logic [    BEAT_W-1:0]             mir_in_tdata,
+    input  logic [MIR_USER_W-1:0]             mir_in_tuser,
+    input  logic                              mir_in_tvalid,
+    output logic                              mir_in_tready,
+    input  logic                              mir_in_tlast,
+    input  logic [   2*SEQ_W-1:0]             mir_in_published,
     output logic [  AXI_ID_W-1:0]             jrn_awid,
     output logic [AXI_ADDR_W-1:0]             jrn_awaddr,
     output logic [           7:0]             jrn_awlen,
@@ -74,6 +86,18 @@ module hsm_top
       .md_tvalid  (md_tvalid),
       .md_tready  (md_tready),
       .md_tlast   (md_tlast),
+      .mir_out_tdata    (mir_out_tdata),
+      .mir_out_tuser    (mir_out_tuser),
+      .mir_out_tvalid   (mir_out_tvalid),
+      .mir_out_tready   (mir_out_tready),
+      .mir_out_tlast    (mir_out_tlast),
+      .mir_out_published(mir_out_published),
+      .mir_in_tdata     (mir_in_tdata),
+      .mir_in_tuser     (mir_in_tuser),
+      .mir_in_tvalid    (mir_in_tvalid),
+      .mir_in_tready    (mir_in_tready),
+      .mir_in_tlast     (mir_in_tlast),
+      .mir_in_published (mir_in_published),
       .jrn_awid   (jrn_awid),
       .jrn_awaddr (jrn_awaddr),
       .jrn_awlen  (jrn_awlen),
@@ -115,7 +139,7 @@ module hsm_top
   // The netlist starts from unknown values. With +CONTROL_KNOWN, every
   // one-bit control output must be 0 or 1 at each edge where rst_n is
   // sampled high, which starts with the first cycle after reset ends.
-  localparam int CONTROL_W = NUM_PORTS + 11;
+  localparam int CONTROL_W = NUM_PORTS + 14;
 
   logic [CONTROL_W-1:0] control_outputs;
   bit                   control_check;
@@ -128,6 +152,9 @@ module hsm_top
     rpt_tlast,
     md_tvalid,
     md_tlast,
+    mir_out_tvalid,
+    mir_out_tlast,
+    mir_in_tready,
     jrn_awlock,
     jrn_awvalid,
     jrn_wlast,

@@ -612,6 +612,12 @@ module hsm_csr
   assign cfg.jrn_base          = {jrn_base_hi_q, jrn_base_lo_q, 12'd0};
   assign cfg.jrn_pages_log2    = jrn_pages_log2_q;
   assign cfg.jrn_idle_flush    = jrn_idle_flush_q;
+  assign cfg.mir_mode          = MIR_OFF;
+  assign cfg.mir_quiet         = 1'b0;
+  assign cfg.mir_interval      = 5'd8;
+  assign cfg.mir_idle          = 16'd64;
+  assign cfg.mir_detach        = 1'b0;
+  assign cfg.mir_failover      = 1'b0;
   assign cfg.jrn_consumer      = jrn_consumer_q;
   assign cfg.jrn_consumer_load = consumer_load_q;
   assign cfg.jrn_retry         = jrn_retry_q;

@@ -26,6 +26,15 @@ interface hsm_cfg_if;
   logic                        report_enable;
   logic                        md_enable;
 
+  // Mirror settings. mir_detach and mir_failover pulse in the cycle such a
+  // write is taken, with mir_mode already showing the new mode.
+  logic [                 1:0] mir_mode;
+  logic                        mir_quiet;
+  logic [MIR_INTERVAL_LOG2_W-1:0] mir_interval;
+  logic [          MIR_IDLE_W-1:0] mir_idle;
+  logic                        mir_detach;
+  logic                        mir_failover;
+
   // Status, each field driven by one unit
   logic [       NUM_PORTS-1:0] kill_ack;
   logic [       NUM_PORTS-1:0] port_idle;
@@ -37,6 +46,21 @@ interface hsm_cfg_if;
   logic                        jrn_idle;
   logic                        router_idle;
   logic                        merger_idle;
+
+  // Mirror status
+  logic                        mir_started;
+  logic                        mir_in_flight;
+  logic                        mir_idle_state;
+  logic                        mir_link_error;
+  logic [                 2:0] mir_link_cause;
+  logic                        digest_idle;
+  logic                        mir_held;
+  logic [                 1:0] mir_mismatch;
+  logic [MIR_INTERVAL_NUM_W-1:0] mir_fail_interval;
+  logic [           SEQ_W-1:0] mir_fail_first;
+  logic [           SEQ_W-1:0] mir_fail_last;
+  logic                        mir_compared_any;
+  logic [MIR_INTERVAL_NUM_W-1:0] mir_last_compared;
 
   // Outcome of an instrument table write (table_status_e), valid with the
   // acknowledge of the write
@@ -61,6 +85,12 @@ interface hsm_cfg_if;
       output journal_enable,
       output report_enable,
       output md_enable,
+      output mir_mode,
+      output mir_quiet,
+      output mir_interval,
+      output mir_idle,
+      output mir_detach,
+      output mir_failover,
       input kill_ack,
       input port_idle,
       input next_seq,
@@ -71,7 +101,20 @@ interface hsm_cfg_if;
       input jrn_idle,
       input router_idle,
       input merger_idle,
-      input instr_status
+      input instr_status,
+      input mir_started,
+      input mir_in_flight,
+      input mir_idle_state,
+      input mir_link_error,
+      input mir_link_cause,
+      input digest_idle,
+      input mir_held,
+      input mir_mismatch,
+      input mir_fail_interval,
+      input mir_fail_first,
+      input mir_fail_last,
+      input mir_compared_any,
+      input mir_last_compared
   );
 
   // Ingress units drive their bits of kill_ack and port_idle through the
@@ -112,5 +155,36 @@ interface hsm_cfg_if;
   modport router(input run, input lane_enable, output router_idle, output instr_status);
 
   modport merger(input run, input seq_base_load, output merger_idle);
+
+  modport mirror(
+      input run,
+      input seq_base,
+      input seq_base_load,
+      input mir_mode,
+      input mir_interval,
+      input mir_idle,
+      input mir_detach,
+      input mir_failover,
+      output mir_started,
+      output mir_in_flight,
+      output mir_idle_state,
+      output mir_link_error,
+      output mir_link_cause
+  );
+
+  modport digest(
+      input mir_mode,
+      input mir_quiet,
+      input mir_detach,
+      input mir_failover,
+      output digest_idle,
+      output mir_held,
+      output mir_mismatch,
+      output mir_fail_interval,
+      output mir_fail_first,
+      output mir_fail_last,
+      output mir_compared_any,
+      output mir_last_compared
+  );
 
 endinterface

@@ -8,6 +8,8 @@ interface hsm_seq_if;
 
   logic     valid;
   seq_msg_t data;
+  // Ordering timestamp of the message, for the mirror record
+  logic     [hsm_pkg::TS_W-1:0] key_ts;
   logic     journal_ready;
   logic     router_ready;
 
@@ -15,10 +17,27 @@ interface hsm_seq_if;
   logic     fire;
   assign fire = valid && journal_ready && router_ready;
 
-  modport sequencer(output valid, output data, input journal_ready, input router_ready, input fire);
+  modport sequencer(
+      output valid,
+      output data,
+      output key_ts,
+      input journal_ready,
+      input router_ready,
+      input fire
+  );
 
   modport journal(input valid, input data, output journal_ready, input fire);
 
   modport router(input valid, input data, output router_ready, input fire);
+
+  // The mirror between the sequencer and both sinks
+  modport mirror(
+      input valid,
+      input data,
+      input key_ts,
+      output journal_ready,
+      output router_ready,
+      input fire
+  );
 
 endinterface

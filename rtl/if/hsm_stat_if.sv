@@ -33,6 +33,15 @@ interface hsm_stat_if;
   logic [MAX_LANES-1:0]                lane_fill;
   logic [MAX_LANES-1:0]                lane_uncross;
 
+  // Mirror: records sent (PRIMARY) or released (STANDBY), mirror-in beats
+  // discarded (OFF, or after LINK_ERROR), intervals closed, intervals
+  // compared, own digests dropped at failover
+  logic                                mir_record;
+  logic                                mir_discard;
+  logic                                mir_interval;
+  logic                                mir_compared;
+  logic                                mir_dropped;
+
   // Slots taken and not yet freed
   logic [MAX_LANES-1:0][RESTING_W-1:0] lane_resting;
 
@@ -45,6 +54,10 @@ interface hsm_stat_if;
   );
 
   modport merger(output report, output reject, output reject_reason, output fill, output md_update);
+
+  modport mirror(output mir_record, output mir_discard);
+
+  modport digest(output mir_interval, output mir_compared, output mir_dropped);
 
   modport csr(
       input released,
@@ -64,7 +77,12 @@ interface hsm_stat_if;
       input lane_cancel,
       input lane_fill,
       input lane_uncross,
-      input lane_resting
+      input lane_resting,
+      input mir_record,
+      input mir_discard,
+      input mir_interval,
+      input mir_compared,
+      input mir_dropped
   );
 
 endinterface

@@ -12,6 +12,7 @@ module hsm_ingress
     input  logic               [TS_W-1:0] tod,
            hsm_axis_if.sink               axis,
            hsm_port_if.ingress            port,
+           hsm_mirror_if.ingress          mirror,
            hsm_cfg_if.ingress             cfg,
            hsm_table_if.unit              session_table,
     output logic                          kill_ack,

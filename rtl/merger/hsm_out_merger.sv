@@ -16,6 +16,7 @@ module hsm_out_merger
           hsm_event_if.merger lanes [NUM_LANES],
           hsm_axis_if.source  report,
           hsm_axis_if.source  md,
+          hsm_mirror_if.merger mirror,
           hsm_cfg_if.merger   cfg,
           hsm_stat_if.merger  stat
 );
@@ -727,5 +728,8 @@ module hsm_out_merger
       cfg.merger_idle <= merger_empty;
     end
   end
+
+  assign mirror.finished_valid = 1'b0;
+  assign mirror.finished_seq   = '0;
 
 endmodule

@@ -549,6 +549,70 @@ package hsm_pkg;
   } md_implied_t;
 
   // ==========================================================================
+  // Hot-standby mirror
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    MIR_OFF     = 2'd0,
+    MIR_PRIMARY = 2'd1,
+    MIR_STANDBY = 2'd2
+  } mir_mode_e;
+
+  // Beat kind in TUSER; kind 0 is unknown and raises LINK_ERROR
+  typedef enum logic [1:0] {
+    MIR_UNKNOWN  = 2'd0,
+    MIR_RECORD   = 2'd1,
+    MIR_BOUNDARY = 2'd2,
+    MIR_DIGEST   = 2'd3
+  } mir_kind_e;
+
+  localparam int MIR_INTERVAL_NUM_W = 32;
+  localparam int MIR_BEATS_W = 16;
+  localparam int MIR_INTERVAL_LOG2_W = 5;
+  localparam int MIR_IDLE_W = 16;
+  localparam int CRC_W = 64;
+
+  // CRC-64/ECMA-182: no reflection, initial value and final XOR zero
+  localparam logic [CRC_W-1:0] CRC64_POLY = 64'h42F0_E1EB_A9EA_3693;
+
+  // TUSER of every mirror beat; a boundary or digest leaves the fields
+  // above the kind zero
+  typedef struct packed {
+    logic [TS_W-1:0]   key_ts;     // [82:19]
+    logic              priv_firm;  // [18]
+    logic [FIRM_W-1:0] firm;       // [17:6]
+    logic [PORT_W-1:0] port;       // [5:2]
+    logic [1:0]        kind;       // [1:0]
+  } mir_user_t;
+
+  localparam int MIR_USER_W = $bits(mir_user_t);
+
+  // TDATA of a boundary or digest beat. A boundary carries only interval
+  // and last_seq; beat counts are taken modulo 2^MIR_BEATS_W.
+  typedef struct packed {
+    logic [CRC_W-1:0]              md_crc;      // [255:192]
+    logic [CRC_W-1:0]              rpt_crc;     // [191:128]
+    logic [SEQ_W-1:0]              last_seq;    // [127:64]
+    logic [MIR_BEATS_W-1:0]        md_beats;    // [63:48]
+    logic [MIR_BEATS_W-1:0]        rpt_beats;   // [47:32]
+    logic [MIR_INTERVAL_NUM_W-1:0] interval;    // [31:0]
+  } mir_digest_t;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]              last_seq;
+    logic [MIR_INTERVAL_NUM_W-1:0] interval;
+  } mir_boundary_t;
+
+  // LINK_ERROR cause, the first one seen
+  typedef enum logic [2:0] {
+    LINK_NONE           = 3'd0,
+    LINK_UNKNOWN_KIND   = 3'd1,
+    LINK_BOUNDARY_ORDER = 3'd2,
+    LINK_DIGEST_ORDER   = 3'd3,
+    LINK_BOUNDARY_SEQ   = 3'd4
+  } link_cause_e;
+
+  // ==========================================================================
   // Journal
   // ==========================================================================
 

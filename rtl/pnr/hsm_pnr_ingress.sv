@@ -89,6 +89,14 @@ module hsm_pnr_ingress
   assign table_ack             = session_table.ack;
   assign table_rdata           = session_table.rdata;
 
+  // Mirror off
+  hsm_mirror_if mirror_off ();
+  assign mirror_off.standby      = 1'b0;
+  assign mirror_off.replay_valid = 1'b0;
+  assign mirror_off.replay_port  = '0;
+  assign mirror_off.replay       = '0;
+  assign mirror_off.failover     = 1'b0;
+
   hsm_ingress #(
       .PORT(PORT)
   ) u_ingress (
@@ -97,6 +105,7 @@ module hsm_pnr_ingress
       .tod          (tod),
       .axis         (axis),
       .port         (port),
+      .mirror       (mirror_off),
       .cfg          (cfg),
       .session_table(session_table),
       .kill_ack     (kill_ack),

@@ -96,6 +96,11 @@ module hsm_pnr_merger
   assign stat_fill          = stat.fill;
   assign stat_md_update     = stat.md_update;
 
+  // Mirror off
+  hsm_mirror_if mirror_off ();
+  assign mirror_off.gate      = 1'b0;
+  assign mirror_off.taken_seq = '0;
+
   hsm_out_merger #(
       .NUM_LANES       (NUM_LANES),
       .EVENT_FIFO_DEPTH(EVENT_FIFO_DEPTH)
@@ -107,6 +112,7 @@ module hsm_pnr_merger
       .lanes (lanes),
       .report(report),
       .md    (md),
+      .mirror(mirror_off),
       .cfg   (cfg),
       .stat  (stat)
   );

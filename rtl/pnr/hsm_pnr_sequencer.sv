@@ -77,12 +77,20 @@ module hsm_pnr_sequencer
   assign stat_stall_journal = stat.stall_journal;
   assign stat_stall_router  = stat.stall_router;
 
+  // Mirror off
+  hsm_mirror_if mirror_off ();
+  assign mirror_off.standby      = 1'b0;
+  assign mirror_off.replay_valid = 1'b0;
+  assign mirror_off.replay_port  = '0;
+  assign mirror_off.replay       = '0;
+
   hsm_sequencer u_sequencer (
       .clk  (clk),
       .rst_n(rst_n),
       .tod  (tod),
       .ports(ports),
       .out  (out),
+      .mirror(mirror_off),
       .cfg  (cfg),
       .stat (stat)
   );

@@ -12,6 +12,7 @@ module hsm_sequencer
     input logic                 [TS_W-1:0] tod,
           hsm_port_if.sequencer            ports[NUM_PORTS],
           hsm_seq_if.sequencer             out,
+          hsm_mirror_if.sequencer          mirror,
           hsm_cfg_if.sequencer             cfg,
           hsm_stat_if.sequencer            stat
 );
@@ -410,8 +411,9 @@ module hsm_sequencer
   // Output register
   // ==========================================================================
 
-  logic     out_valid;
-  seq_msg_t out_data;
+  logic            out_valid;
+  seq_msg_t        out_data;
+  logic [TS_W-1:0] out_key_ts;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -435,19 +437,22 @@ module hsm_sequencer
 
   always_ff @(posedge clk) begin
     if (release_now) begin
-      out_data <= release_data;
+      out_data   <= release_data;
+      out_key_ts <= chosen_key.ts;
     end
   end
 
   // Reset is synchronous, so the output is masked in the first reset cycle
   assign out.valid    = out_valid && rst_n;
   assign out.data     = out_data;
+  assign out.key_ts   = out_key_ts;
 
   // ==========================================================================
   // Status and counters
   // ==========================================================================
 
   assign cfg.next_seq = seq;
+  assign mirror.next_seq = seq;
   assign cfg.seq_idle = !out.valid && !(|head_valid);
 
   // Port of the last late release, so that the late port holds between

@@ -33,6 +33,23 @@ module hsm_top
     input  logic              md_tready,
     output logic              md_tlast,
 
+    // Mirror out, AXI4-Stream, and the published beat counts (reports in
+    // the low half, market data in the high half)
+    output logic [    BEAT_W-1:0] mir_out_tdata,
+    output logic [MIR_USER_W-1:0] mir_out_tuser,
+    output logic                  mir_out_tvalid,
+    input  logic                  mir_out_tready,
+    output logic                  mir_out_tlast,
+    output logic [   2*SEQ_W-1:0] mir_out_published,
+
+    // Mirror in, AXI4-Stream, and the peer's published beat counts
+    input  logic [    BEAT_W-1:0] mir_in_tdata,
+    input  logic [MIR_USER_W-1:0] mir_in_tuser,
+    input  logic                  mir_in_tvalid,
+    output logic                  mir_in_tready,
+    input  logic                  mir_in_tlast,
+    input  logic [   2*SEQ_W-1:0] mir_in_published,
+
     // Journal, AXI4 write manager
     output logic [  AXI_ID_W-1:0] jrn_awid,
     output logic [AXI_ADDR_W-1:0] jrn_awaddr,
@@ -84,7 +101,12 @@ module hsm_top
       .DATA_W(SESSION_TABLE_W)
   ) session_tables[NUM_PORTS] ();
 
+  hsm_seq_if released ();
   hsm_seq_if sequenced ();
+  hsm_mirror_if mirror ();
+  hsm_mirror_digest_if digests ();
+  hsm_mirror_stream_if mirror_out ();
+  hsm_mirror_stream_if mirror_in ();
   hsm_axi_wr_if journal_axi ();
   hsm_lane_cmd_if lane_cmds[NUM_LANES] ();
   hsm_lane_cmd_if lane_inputs[NUM_LANES] ();
@@ -92,6 +114,8 @@ module hsm_top
   hsm_event_if lane_events[NUM_LANES] ();
   hsm_event_if direct_events ();
   hsm_order_if order ();
+  hsm_axis_if merger_report_axis ();
+  hsm_axis_if merger_md_axis ();
   hsm_axis_if report_axis ();
   hsm_axis_if md_axis ();
   hsm_apb_if apb ();
@@ -129,6 +153,7 @@ module hsm_top
         .tod          (tod),
         .axis         (ingress_axis[p]),
         .port         (ports[p]),
+        .mirror       (mirror),
         .cfg          (cfg),
         .session_table(session_tables[p]),
         .kill_ack     (kill_ack),
@@ -142,14 +167,43 @@ module hsm_top
   // ==========================================================================
 
   hsm_sequencer u_sequencer (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .tod  (tod),
-      .ports(ports),
-      .out  (sequenced),
-      .cfg  (cfg),
-      .stat (stat)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tod   (tod),
+      .ports (ports),
+      .out   (released),
+      .mirror(mirror),
+      .cfg   (cfg),
+      .stat  (stat)
   );
+
+  // ==========================================================================
+  // Mirror link
+  // ==========================================================================
+
+  hsm_mirror u_mirror (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .released (released),
+      .sequenced(sequenced),
+      .engine   (mirror),
+      .link     (digests),
+      .out      (mirror_out),
+      .in       (mirror_in),
+      .cfg      (cfg),
+      .stat     (stat)
+  );
+
+  assign mir_out_tdata     = mirror_out.tdata;
+  assign mir_out_tuser     = mirror_out.tuser;
+  assign mir_out_tvalid    = mirror_out.tvalid;
+  assign mirror_out.tready = mir_out_tready;
+  assign mir_out_tlast     = mirror_out.tlast;
+  assign mirror_in.tdata   = mir_in_tdata;
+  assign mirror_in.tuser   = mir_in_tuser;
+  assign mirror_in.tvalid  = mir_in_tvalid;
+  assign mir_in_tready     = mirror_in.tready;
+  assign mirror_in.tlast   = mir_in_tlast;
 
   hsm_journal u_journal (
       .clk  (clk),
@@ -299,10 +353,27 @@ module hsm_top
       .order (order),
       .direct(direct_events),
       .lanes (lane_events),
-      .report(report_axis),
-      .md    (md_axis),
+      .report(merger_report_axis),
+      .md    (merger_md_axis),
+      .mirror(mirror),
       .cfg   (cfg),
       .stat  (stat)
+  );
+
+  // Digests of both channels and the QUIET gate
+  hsm_mirror_digest u_digest (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .engine       (mirror),
+      .link         (digests),
+      .merger_report(merger_report_axis),
+      .merger_md    (merger_md_axis),
+      .report       (report_axis),
+      .md           (md_axis),
+      .published_out(mir_out_published),
+      .published_in (mir_in_published),
+      .cfg          (cfg),
+      .stat         (stat)
   );
 
   // Channel enables

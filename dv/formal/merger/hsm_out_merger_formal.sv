@@ -44,6 +44,11 @@ module hsm_out_merger_formal
   hsm_cfg_if cfg ();
   hsm_stat_if stat ();
 
+  // Mirror off
+  hsm_mirror_if mirror_off ();
+  assign mirror_off.gate      = 1'b0;
+  assign mirror_off.taken_seq = '0;
+
   hsm_out_merger #(
       .NUM_LANES       (NUM_LANES),
       .EVENT_FIFO_DEPTH(EVENT_FIFO_DEPTH),
@@ -56,6 +61,7 @@ module hsm_out_merger_formal
       .lanes (lanes),
       .report(report),
       .md    (md),
+      .mirror(mirror_off),
       .cfg   (cfg),
       .stat  (stat)
   );

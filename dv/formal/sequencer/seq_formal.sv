@@ -91,6 +91,13 @@ module seq_formal
   assign cfg.seq_base_load = seq_base_load;
   assign cfg.port_enable   = '0;
 
+  // Mirror off
+  hsm_mirror_if mirror_off ();
+  assign mirror_off.standby      = 1'b0;
+  assign mirror_off.replay_valid = 1'b0;
+  assign mirror_off.replay_port  = '0;
+  assign mirror_off.replay       = '0;
+
   hsm_sequencer #(
       .NUM_PORTS(PORTS)
   ) u_sequencer (
@@ -99,6 +106,7 @@ module seq_formal
       .tod  (tod),
       .ports(ports),
       .out  (out),
+      .mirror(mirror_off),
       .cfg  (cfg),
       .stat (stat)
   );

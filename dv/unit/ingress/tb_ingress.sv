@@ -26,6 +26,14 @@ module tb_ingress;
   initial tb.clk = 1'b0;
   always #5 tb.clk = !tb.clk;
 
+  // Mirror off
+  hsm_mirror_if mirror_off ();
+  assign mirror_off.standby      = 1'b0;
+  assign mirror_off.replay_valid = 1'b0;
+  assign mirror_off.replay_port  = '0;
+  assign mirror_off.replay       = '0;
+  assign mirror_off.failover     = 1'b0;
+
   hsm_ingress #(
       .PORT(PORT)
   ) u_dut (
@@ -34,6 +42,7 @@ module tb_ingress;
       .tod          (tb.tod),
       .axis         (axis),
       .port         (port),
+      .mirror       (mirror_off),
       .cfg          (cfg),
       .session_table(session_table),
       .kill_ack     (tb.kill_ack),

@@ -26,6 +26,11 @@ module tb_merger;
   hsm_cfg_if cfg_if ();
   hsm_stat_if stat_if ();
 
+  // Mirror off
+  hsm_mirror_if mirror_off ();
+  assign mirror_off.gate      = 1'b0;
+  assign mirror_off.taken_seq = '0;
+
   hsm_out_merger #(
       .NUM_LANES(NUM_LANES)
   ) u_dut (
@@ -36,6 +41,7 @@ module tb_merger;
       .lanes (lane_if),
       .report(report_if),
       .md    (md_if),
+      .mirror(mirror_off),
       .cfg   (cfg_if),
       .stat  (stat_if)
   );

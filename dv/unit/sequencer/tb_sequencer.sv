@@ -121,12 +121,20 @@ module tb_sequencer;
   hsm_cfg_if cfg ();
   hsm_stat_if stat ();
 
+  // Mirror off
+  hsm_mirror_if mirror_off ();
+  assign mirror_off.standby      = 1'b0;
+  assign mirror_off.replay_valid = 1'b0;
+  assign mirror_off.replay_port  = '0;
+  assign mirror_off.replay       = '0;
+
   hsm_sequencer dut (
       .clk  (clk),
       .rst_n(rst_n),
       .tod  (tod),
       .ports(ports),
       .out  (out),
+      .mirror(mirror_off),
       .cfg  (cfg),
       .stat (stat)
   );

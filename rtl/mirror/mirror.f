@@ -1,0 +1,3 @@
+// Hot-standby mirror
+rtl/mirror/hsm_mirror.sv
+rtl/mirror/hsm_mirror_digest.sv
