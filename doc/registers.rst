@@ -16,8 +16,8 @@ table windows are placed in ``hsm_csr_tables`` and the counters in
 A write below 0x200 is decoded in its setup phase, takes effect at the end
 of that cycle and completes in the first access cycle. Each register
 merges the byte strobes over its own value. Every other transfer decodes
-its address in the setup phase into one select flop for each of the 98
-64-bit values and 29 registers that can be read, ORs the selected values
+its address in the setup phase into one select flop for each of the 103
+64-bit values and 38 registers that can be read, ORs the selected values
 in the first access cycle and completes in the second, so it takes exactly
 one wait state. The setup phase thus holds only compares of the address
 with constants, and the wait state only the OR of the selected values. A table command (SESS_CMD or INSTR_CMD of 1 or
@@ -31,13 +31,16 @@ A transfer completes with PSLVERR and no effect in the following cases:
 * INSTR_CMD written with 2 while the engine is not stopped;
 * INSTR_CMD written with 2 for an entry that the router refuses under the
   instrument table rules;
-* KILL_SESSION written while an earlier kill request is still pending.
+* KILL_SESSION written while an earlier kill request is still pending;
+* KILL_SESSION written while MIRROR_CTRL.MODE is STANDBY;
+* MIRROR_CTRL or MIRROR_IDLE written outside the rules of section 6.
 
 A write to a read-only register is ignored without error, and a
 write-only register reads as zero.
 
 The engine is stopped when CTRL.RUN is low and the sequencer, the router,
-the merger and every ingress port report idle. STATUS.IDLE shows exactly
+the merger, every ingress port, the mirror unit (``mir_idle_state``) and
+the digest unit (``digest_idle``) report idle. STATUS.IDLE shows exactly
 this condition. The journal writer is not part of it, because it may still
 be writing records after everything else has drained, and JRN_COMMIT shows
 its progress.
@@ -71,8 +74,9 @@ or in flight.
 ==========
 
 Every setting drives its ``hsm_cfg_if`` signal directly from the register.
-The two pulses of the block last one cycle and follow the write by one
-cycle. The following table gives them.
+The pulses of the block last one cycle and follow the write by one cycle,
+so a mirror pulse is seen together with the new MIRROR_CTRL.MODE. The
+following table gives them.
 
 .. table:: Pulses
 
@@ -82,6 +86,8 @@ cycle. The following table gives them.
    seq_base_load    Write to SEQ_BASE_HI while the engine is stopped. The
                     sequencer takes {SEQ_BASE_HI, SEQ_BASE_LO}
    jrn_retry        Write to JRN_RETRY with bit 0 set and PSTRB[0] high
+   mir_detach       MIRROR_CTRL write taken as a detach (section 6)
+   mir_failover     MIRROR_CTRL write taken as a failover (section 6)
    ================ =========================================================
 
 A write to JRN_CONSUMER_HI sets ``jrn_consumer_load`` in the cycle after
@@ -94,7 +100,8 @@ A write to KILL_SESSION raises ``kill_req`` for the port in bits 11:8 of the
 session and sets ``kill_session``. The request stays high until that port
 raises its ``kill_ack``. Only one kill is pending at a time. The ingress
 units do not inject the kill yet, so a second KILL_SESSION write fails with
-PSLVERR until they do.
+PSLVERR until they do. A standby refuses every KILL_SESSION write, because
+an injected kill would exist on the standby alone.
 
 4 Activity Enables
 ==================
@@ -213,7 +220,96 @@ words.
    Instrument   99            INSTR_INFO[12] configured
    ============ ============= ===========================================
 
-6 Counters and 64-Bit Values
+6 Mirror Registers
+==================
+
+The mirror registers set the role of the engine in a hot-standby pair and
+report the link and the digest compare. MIRROR_CTRL and MIRROR_IDLE drive
+the ``mir_*`` settings of ``hsm_cfg_if`` from their registers, and the
+status registers show the values that the mirror and digest units return,
+without a register in between. The mode rules are placed in
+``hsm_csr_mirror`` inside ``hsm_csr``. The following table gives the
+registers.
+
+.. table:: Mirror registers
+
+   ====== ===================== ====== ====== ==================================== =====
+   Offset Register              Access Bits   Field                                Reset
+   ====== ===================== ====== ====== ==================================== =====
+   0x0C0  MIRROR_CTRL           RW     1:0    MODE: 0 OFF, 1 PRIMARY, 2 STANDBY    0
+   0x0C0  MIRROR_CTRL           RW     4      QUIET                                0
+   0x0C0  MIRROR_CTRL           RW     12:8   INTERVAL, log2 of the records in an  8
+                                              interval, 2 to 16
+   0x0C4  MIRROR_IDLE           RW     15:0   Cycles without a release that close  64
+                                              an interval, at least 3
+   0x0C8  MIRROR_STATUS         RO     9:0    Status fields, next table            0
+   0x0CC  MIRROR_FAIL_INTERVAL  RO     31:0   Number of the first interval that    0
+                                              mismatched
+   0x0D0  MIRROR_FAIL_FIRST_LO  RO     31:0   Its first sequence number, low half  0
+   0x0D4  MIRROR_FAIL_FIRST_HI  RO     31:0   Its first sequence number, high half 0
+   0x0D8  MIRROR_FAIL_LAST_LO   RO     31:0   Its last sequence number, low half   0
+   0x0DC  MIRROR_FAIL_LAST_HI   RO     31:0   Its last sequence number, high half  0
+   0x0E0  MIRROR_LAST_COMPARED  RO     31:0   Number of the last interval compared 0
+   ====== ===================== ====== ====== ==================================== =====
+
+The following table gives the fields of MIRROR_STATUS. LINK_ERROR, its
+cause and the two mismatch bits are sticky until reset.
+
+.. table:: MIRROR_STATUS fields
+
+   ===== ============= ============================================================
+   Bits  Field         Meaning
+   ===== ============= ============================================================
+   0     LINK_ERROR    The standby has seen a link error
+   3:1   LINK_CAUSE    The first link error: 0 none, 1 unknown kind, 2 boundary
+                       out of order, 3 digest out of order, 4 boundary sequence
+                       number differs
+   4     MISMATCH_RPT  An interval's execution reports differed
+   5     MISMATCH_MD   An interval's market data differed
+   6     COMPARED      At least one interval has been compared
+   7     IN_FLIGHT     A record accepted from mirror in is not yet released
+   8     HELD          A standby with QUIET set holds an output beat
+   9     STARTED       A message was released or a record taken since reset
+   ===== ============= ============================================================
+
+The failure registers are loaded once, at the first mismatch, and hold
+until reset. They are therefore plain registers and do not use the latch of
+section 7. Status and counters can be read in every mode.
+
+A MIRROR_CTRL write is judged on the value after the byte strobes are
+merged. With M the mode held and N the mode written, the first row of the
+following table that matches the write decides it.
+
+.. table:: Mirror write rules
+
+   ============= ================================== ==================================
+   Write         Taken when                         Effect
+   ============= ================================== ==================================
+   Detach        M is PRIMARY and N is OFF, at any  MODE becomes OFF, QUIET and
+                 time                               INTERVAL are kept, ``mir_detach``
+                                                    pulses
+   Failover      M is STANDBY, N is PRIMARY or OFF, MODE becomes N, QUIET clears,
+                 CTRL.RUN is low and                INTERVAL is kept,
+                 MIRROR_STATUS.IN_FLIGHT is clear   ``mir_failover`` pulses
+   Setting       Any other MIRROR_CTRL write, when  MODE, QUIET and INTERVAL take the
+                 the engine is stopped, N is not 3, written value
+                 INTERVAL is 2 to 16, and N equals
+                 M or M is OFF with STARTED clear
+   MIRROR_IDLE   The engine is stopped and the      The register takes the value
+                 value is at least 3
+   KILL_SESSION  MODE is not STANDBY and no kill    Section 3
+                 is pending
+   ============= ================================== ==================================
+
+A write that no row takes completes with PSLVERR and changes nothing. A
+change from PRIMARY to STANDBY is therefore always refused, and leaving OFF
+after the first message needs a reset of the engine. Failover does not wait
+for STATUS.IDLE, because a standby with QUIET set lets its held beats leave
+only after the failover. MIRROR_IDLE values below 3 are refused, because an
+idle close after every record at full rate would need more than one link
+beat a cycle.
+
+7 Counters and 64-Bit Values
 ============================
 
 NEXT_SEQ, JRN_COMMIT and the counters are read as LO then HI. Reading LO
@@ -241,7 +337,9 @@ In the heartbeat test of ``make activity`` (one-lane netlist, 512 cycles,
 no events) no counter or event flop of the block is clocked. The 14 flops
 of the block that are clocked in every cycle are one-bit flags of the
 transfer control, the table requests, the pulses and CTRL.RUN, because
-synthesis gives a register of one bit no clock gate.
+synthesis gives a register of one bit no clock gate. That run predates the
+mirror registers, whose two pulse flops are one-bit flags of the same kind
+and have not been measured.
 
 The following table gives the source of each port and lane counter. The
 lane events are counted at the top level when the merger takes them from
@@ -265,27 +363,52 @@ the lane.
    FREE_SLOTS     ``LANE_SLOTS`` less the registered occupancy
    ============== ============================================================
 
+The five mirror counters follow the engine counters, and each counts one
+strobe of ``hsm_stat_if`` as the following table gives.
+
+.. table:: Mirror counters
+
+   ====== ============== ============== ================================================
+   Offset Counter        Strobe         Event
+   ====== ============== ============== ================================================
+   0x140  MIR_RECORDS    mir_record     A record released to mirror out (PRIMARY), or
+                                        released from mirror in (STANDBY)
+   0x148  MIR_INTERVALS  mir_interval   An interval closed by the digest unit
+   0x150  MIR_COMPARED   mir_compared   An interval compared, equal or not
+   0x158  MIR_DISCARDED  mir_discard    A mirror-in beat discarded, in OFF or after
+                                        LINK_ERROR
+   0x160  MIR_DROPPED    mir_dropped    An own digest without a partner dropped at
+                                        failover
+   ====== ============== ============== ================================================
+
 The order store counts a slot from its allocation to its release. An add
 that has taken a slot is therefore counted in RESTING from its
 acknowledgment until it rests or its slot is freed, and when the lane is
 idle RESTING equals the orders in the book. The counters of a lane that
 the build does not have are not built and read 0.
 
-7 Verification
+8 Verification
 ==============
 
 The unit testbench (``dv/unit/csr``) drives APB transfers with random gaps
 and strobes against a register model written from the map above, and
 answers the table requests with models that acknowledge after 0 to 7
 cycles, the longest session read of a port under traffic included. Its
-counter model counts the events it drives with the lag given in section 6,
+counter model counts the events it drives with the lag given in section 7,
 and checks every LO and HI read against the values of the
 cycle in which the read takes its value and the latch rule. The testbench
 also runs as a one-lane build (``tb_csr_one_lane``) to check that the lanes
 the build does not have read 0. A bound checker (``hsm_csr_chk``) asserts
 PREADY low after a reset cycle, PREADY only in an access phase, a read
 answered after exactly one wait state, held table requests, one kill
-request at a time and single-cycle pulses. The following table gives the
+request at a time and single-cycle pulses. For the mirror it asserts that
+MODE is never 3, INTERVAL and MIRROR_IDLE stay in range, a primary leaves
+only for OFF and exactly then with ``mir_detach``, a standby leaves only
+with ``mir_failover`` and never while CTRL.RUN is high or a record is in
+flight, failover clears QUIET, detach and failover keep INTERVAL, OFF is
+left only while stopped and before STARTED, and no other mirror setting
+changes unless the engine is stopped. The mirror write rules of the
+testbench model are written from section 6. The following table gives the
 tests.
 
 .. table:: Register tests
@@ -294,7 +417,8 @@ tests.
    Test           Content
    ============== ==================================================================
    csr_regs       Reset value of every register, 400 random writes with strobes and
-                  read-back, every setting output, STATUS and the stopped condition,
+                  read-back (MIRROR_CTRL and MIRROR_IDLE judged by the rule model),
+                  every setting output, STATUS and the stopped condition,
                   seq_base_load and jrn_retry pulses, the consumer load held while
                   the journal sleeps and taken once when it wakes, 300 unmapped or
                   unaligned accesses, kill requests
@@ -311,8 +435,19 @@ tests.
                   distance from a wrap
    csr_reset      Reset during a table command 20 times with events counting, then
                   in the first cycle after reset a setting read, a setting write, a
-                  KILL_SESSION write or a port counter read, and a full read-back of
-                  the reset values
+                  KILL_SESSION write, a port counter read or a change to STANDBY
+                  with a refused kill and a failover, and a full read-back of the
+                  reset values, the mirror settings moved off reset beforehand
+   csr_mirror     Reset values, every MODE with every INTERVAL and QUIET, each
+                  write rule taken and refused with PSLVERR and no effect: MODE 3,
+                  INTERVAL 0, 1, 17 and 31, MIRROR_IDLE 0 and 2 (also by strobes),
+                  writes while running or with the mirror or digest unit busy,
+                  OFF to PRIMARY or STANDBY after STARTED, PRIMARY to STANDBY,
+                  detach while running, failover refused with RUN high or a record
+                  in flight and taken while not stopped, KILL_SESSION in STANDBY,
+                  the pulses and the mode they show, every status field and failure
+                  register against its input, the five mirror counters against the
+                  strobes driven, and 600 random writes under random inputs
    csr_timing     Wait states of every register, unmapped access and table command
                   against table models that acknowledge after 0 to 7 cycles, an
                   instrument write refused by the table at every delay, and
@@ -326,8 +461,9 @@ tests.
    ============== ==================================================================
 
 The tests ``csr_regs``, ``csr_regs_seed2``, ``csr_tables``, ``csr_counters``,
-``csr_counters_seed2``, ``csr_reset``, ``csr_regs_one_lane``,
-``csr_counters_one_lane``, ``csr_timing``, ``csr_timing_one_lane`` and
+``csr_counters_seed2``, ``csr_reset``, ``csr_reset_seed2``,
+``csr_regs_one_lane``, ``csr_counters_one_lane``, ``csr_timing``,
+``csr_timing_one_lane``, ``csr_mirror``, ``csr_mirror_seed2`` and
 ``csr_router_window`` pass (``make test T='csr_*'``). ID is expected from
 its fields in section 2. Every transfer takes the wait states given in
 section 1 exactly. The counter preload writes
@@ -339,7 +475,8 @@ passed its scoreboard.
 
 The block was synthesized by ``make synth SYNTH_UNITS='hsm_csr:1'`` (slow
 corner, ``syn/hsm_unit.sdc``, 1,667 ps clock) with INSTR_LEGS and
-INSTR_STATUS. The following table gives the result.
+INSTR_STATUS, before the mirror registers were added. It has not been
+synthesized since. The following table gives the result.
 
 .. table:: Synthesis of hsm_csr
 

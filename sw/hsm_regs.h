@@ -48,6 +48,15 @@
 #define HSM_INSTR_CMD                  0x0B0u
 #define HSM_INSTR_LEGS                 0x0B4u
 #define HSM_INSTR_STATUS               0x0B8u
+#define HSM_MIRROR_CTRL                0x0C0u
+#define HSM_MIRROR_IDLE                0x0C4u
+#define HSM_MIRROR_STATUS              0x0C8u
+#define HSM_MIRROR_FAIL_INTERVAL       0x0CCu
+#define HSM_MIRROR_FAIL_FIRST_LO       0x0D0u
+#define HSM_MIRROR_FAIL_FIRST_HI       0x0D4u
+#define HSM_MIRROR_FAIL_LAST_LO        0x0D8u
+#define HSM_MIRROR_FAIL_LAST_HI        0x0DCu
+#define HSM_MIRROR_LAST_COMPARED       0x0E0u
 
 /* Counters are 64-bit LO/HI pairs. Reading LO latches HI. */
 #define HSM_CNT_RELEASED               0x100u
@@ -58,6 +67,11 @@
 #define HSM_CNT_REJECTS                0x128u
 #define HSM_CNT_FILLS                  0x130u
 #define HSM_CNT_MD_UPDATES             0x138u
+#define HSM_CNT_MIR_RECORDS            0x140u
+#define HSM_CNT_MIR_INTERVALS          0x148u
+#define HSM_CNT_MIR_COMPARED           0x150u
+#define HSM_CNT_MIR_DISCARDED          0x158u
+#define HSM_CNT_MIR_DROPPED            0x160u
 #define HSM_CNT_HI                     0x004u
 
 /* Port counters at HSM_PORT_CNT(p) + counter, lane counters likewise */
@@ -177,6 +191,38 @@
 #define HSM_PHASE_OPEN                 2u
 #define HSM_PHASE_HALTED               3u
 
+/* MIRROR_CTRL, INTERVAL is log2 of the records in an interval */
+#define HSM_MIRROR_CTRL_MODE_MASK      0x00000003u
+#define HSM_MIRROR_CTRL_MODE_SHIFT     0u
+#define HSM_MIRROR_CTRL_QUIET          0x00000010u
+#define HSM_MIRROR_CTRL_INTERVAL_MASK  0x00001F00u
+#define HSM_MIRROR_CTRL_INTERVAL_SHIFT 8u
+#define HSM_MIRROR_INTERVAL_MIN        2u
+#define HSM_MIRROR_INTERVAL_MAX        16u
+#define HSM_MIRROR_MODE_OFF            0u
+#define HSM_MIRROR_MODE_PRIMARY        1u
+#define HSM_MIRROR_MODE_STANDBY        2u
+
+#define HSM_MIRROR_IDLE_MASK           0x0000FFFFu
+#define HSM_MIRROR_IDLE_MIN            3u
+
+#define HSM_MIRROR_STATUS_LINK_ERROR   0x00000001u
+#define HSM_MIRROR_STATUS_CAUSE        0x0000000Eu
+#define HSM_MIRROR_STATUS_CAUSE_SHIFT  1u
+#define HSM_MIRROR_STATUS_MISMATCH_RPT 0x00000010u
+#define HSM_MIRROR_STATUS_MISMATCH_MD  0x00000020u
+#define HSM_MIRROR_STATUS_COMPARED     0x00000040u
+#define HSM_MIRROR_STATUS_IN_FLIGHT    0x00000080u
+#define HSM_MIRROR_STATUS_HELD         0x00000100u
+#define HSM_MIRROR_STATUS_STARTED      0x00000200u
+
+/* MIRROR_STATUS.LINK_CAUSE, the first link error seen */
+#define HSM_LINK_NONE                  0u
+#define HSM_LINK_UNKNOWN_KIND          1u
+#define HSM_LINK_BOUNDARY_ORDER        2u
+#define HSM_LINK_DIGEST_ORDER          3u
+#define HSM_LINK_BOUNDARY_SEQ          4u
+
 /* SESS_CMD and INSTR_CMD */
 #define HSM_CMD_READ                   1u
 #define HSM_CMD_WRITE                  2u
@@ -189,5 +235,7 @@
 #define HSM_MAX_QUANTITY_RESET         0x0000FFFFu
 #define HSM_ACTIVITY_RESET             0x00000007u
 #define HSM_JRN_IDLE_FLUSH_RESET       0x00000040u
+#define HSM_MIRROR_CTRL_RESET          0x00000800u
+#define HSM_MIRROR_IDLE_RESET          0x00000040u
 
 #endif /* HSM_REGS_H */

@@ -56,6 +56,15 @@ module hsm_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_INSTR_CMD = 12'h0B0;
   localparam logic [APB_ADDR_W-1:0] ADDR_INSTR_LEGS = 12'h0B4;
   localparam logic [APB_ADDR_W-1:0] ADDR_INSTR_STATUS = 12'h0B8;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MIRROR_CTRL = 12'h0C0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MIRROR_IDLE = 12'h0C4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MIRROR_STATUS = 12'h0C8;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MIRROR_FAIL_INTERVAL = 12'h0CC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MIRROR_FAIL_FIRST_LO = 12'h0D0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MIRROR_FAIL_FIRST_HI = 12'h0D4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MIRROR_FAIL_LAST_LO = 12'h0D8;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MIRROR_FAIL_LAST_HI = 12'h0DC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MIRROR_LAST_COMPARED = 12'h0E0;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTERS = 12'h100;
 
   // ID: block code, major and minor version of the register map
@@ -72,7 +81,7 @@ module hsm_csr
   localparam logic [1:0] CMD_WRITE = 2'd2;
 
   // 64-bit read-only pairs: next sequence, journal commit, then counters
-  localparam int NUM_COUNTERS = 8;
+  localparam int NUM_COUNTERS = 13;
   localparam int NUM_PAIRS = NUM_COUNTERS + 2;
   localparam int PAIR_NEXT_SEQ = 0;
   localparam int PAIR_JRN_COMMIT = 1;
@@ -115,6 +124,7 @@ module hsm_csr
   logic [      APB_DATA_W-1:0] read_value;
   logic                        refuse;
   logic                        stopped;
+  logic                        kill_refused;
 
   // Settings
   logic                        run_q;
@@ -138,6 +148,17 @@ module hsm_csr
   logic [       NUM_PORTS-1:0] kill_req_q;
   logic [       NUM_PORTS-1:0] kill_req_next;
   logic [       SESSION_W-1:0] kill_session_q;
+
+  // Mirror settings
+  logic [                 1:0] mirror_mode_q;
+  logic                        mirror_quiet_q;
+  logic [MIR_INTERVAL_LOG2_W-1:0] mirror_interval_q;
+  logic [      MIR_IDLE_W-1:0] mirror_idle_q;
+  logic                        mirror_detach_q;
+  logic                        mirror_failover_q;
+  logic [      APB_DATA_W-1:0] mirror_ctrl_value;
+  logic                        mirror_refused;
+  logic [      APB_DATA_W-1:0] mirror_status;
 
   // Table windows
   logic [       SESSION_W-1:0] sess_index_q;
@@ -189,7 +210,8 @@ module hsm_csr
     end
   end
 
-  assign stopped = !run_q && cfg.seq_idle && cfg.router_idle && cfg.merger_idle && (&cfg.port_idle);
+  assign stopped = !run_q && cfg.seq_idle && cfg.router_idle && cfg.merger_idle && (&cfg.port_idle)
+      && cfg.mir_idle_state && cfg.digest_idle;
 
   // Written value, byte strobes merged over the current contents. Each
   // register merges over its own value, which keeps a mux of every
@@ -210,12 +232,14 @@ module hsm_csr
       ((command == CMD_READ) || ((command == CMD_WRITE) && stopped));
 
   // Refused writes complete with an error and change nothing. The router
-  // refuses instrument writes of its own with the acknowledge.
+  // refuses instrument writes of its own with the acknowledge. A standby
+  // refuses kills, because an injected kill would exist on it alone.
   assign write_mapped = register_mapped(apb.paddr);
   assign instr_refused = do_write && (apb.paddr == ADDR_INSTR_CMD) && (command == CMD_WRITE) &&
       !stopped;
-  assign refuse = !write_mapped || instr_refused ||
-      (do_write && (apb.paddr == ADDR_KILL_SESSION) && (kill_req_q != '0));
+  assign kill_refused = (kill_req_q != '0) || (mirror_mode_q == MIR_STANDBY);
+  assign refuse = !write_mapped || instr_refused || mirror_refused ||
+      (do_write && (apb.paddr == ADDR_KILL_SESSION) && kill_refused);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -285,7 +309,10 @@ module hsm_csr
       ADDR_JRN_CONSUMER_HI, ADDR_JRN_STATUS, ADDR_JRN_RETRY, ADDR_KILL_SESSION, ADDR_SESS_INDEX,
       ADDR_SESS_DATA0, ADDR_SESS_DATA1, ADDR_SESS_DATA2, ADDR_SESS_DATA3, ADDR_SESS_FLAGS,
       ADDR_SESS_CMD, ADDR_INSTR_INDEX, ADDR_INSTR_BASE, ADDR_INSTR_REF, ADDR_INSTR_INFO,
-      ADDR_INSTR_CMD, ADDR_INSTR_LEGS, ADDR_INSTR_STATUS:
+      ADDR_INSTR_CMD, ADDR_INSTR_LEGS, ADDR_INSTR_STATUS, ADDR_MIRROR_CTRL, ADDR_MIRROR_IDLE,
+      ADDR_MIRROR_STATUS, ADDR_MIRROR_FAIL_INTERVAL, ADDR_MIRROR_FAIL_FIRST_LO,
+      ADDR_MIRROR_FAIL_FIRST_HI, ADDR_MIRROR_FAIL_LAST_LO, ADDR_MIRROR_FAIL_LAST_HI,
+      ADDR_MIRROR_LAST_COMPARED:
       return 1'b1;
       default: return engine_pair(addr);
     endcase
@@ -304,7 +331,7 @@ module hsm_csr
   localparam int SOURCE_PORTS = NUM_PAIRS;
   localparam int SOURCE_LANES = SOURCE_PORTS + PORT_SOURCES;
   localparam int NUM_SOURCES = SOURCE_LANES + LANE_SOURCES;
-  localparam int NUM_READS = 29;
+  localparam int NUM_READS = 38;
 
   // Address of each 64-bit source
   function automatic logic [APB_ADDR_W-1:0] source_address(int source);
@@ -353,7 +380,16 @@ module hsm_csr
       ADDR_INSTR_REF,
       ADDR_INSTR_INFO,
       ADDR_INSTR_LEGS,
-      ADDR_INSTR_STATUS
+      ADDR_INSTR_STATUS,
+      ADDR_MIRROR_CTRL,
+      ADDR_MIRROR_IDLE,
+      ADDR_MIRROR_STATUS,
+      ADDR_MIRROR_FAIL_INTERVAL,
+      ADDR_MIRROR_FAIL_FIRST_LO,
+      ADDR_MIRROR_FAIL_FIRST_HI,
+      ADDR_MIRROR_FAIL_LAST_LO,
+      ADDR_MIRROR_FAIL_LAST_HI,
+      ADDR_MIRROR_LAST_COMPARED
   };
 
   logic [           63:0] source_value      [NUM_SOURCES];
@@ -456,8 +492,27 @@ module hsm_csr
           instr_ref_q,
           APB_DATA_W'({instr_links_q, instr_info_q}),
           {6'd0, instr_leg1_q, 6'd0, instr_leg0_q},
-          APB_DATA_W'(instr_status_q)
+          APB_DATA_W'(instr_status_q),
+          mirror_ctrl_value,
+          APB_DATA_W'(mirror_idle_q),
+          mirror_status,
+          cfg.mir_fail_interval,
+          cfg.mir_fail_first[APB_DATA_W-1:0],
+          cfg.mir_fail_first[SEQ_W-1:APB_DATA_W],
+          cfg.mir_fail_last[APB_DATA_W-1:0],
+          cfg.mir_fail_last[SEQ_W-1:APB_DATA_W],
+          cfg.mir_last_compared
       };
+
+  assign mirror_status = APB_DATA_W'({
+      cfg.mir_started,
+      cfg.mir_held,
+      cfg.mir_in_flight,
+      cfg.mir_compared_any,
+      cfg.mir_mismatch,
+      cfg.mir_link_cause,
+      cfg.mir_link_error
+  });
 
   // ==========================================================================
   // Read mux
@@ -501,8 +556,8 @@ module hsm_csr
   // Settings
   // ==========================================================================
 
-  // Of the registers, only KILL_SESSION can refuse a write at its own
-  // address, so the others skip the refuse term and its full address decode.
+  // Of these registers none can refuse a write at its own address, so they
+  // skip the refuse term and its full address decode.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       run_q             <= 1'b0;
@@ -578,7 +633,7 @@ module hsm_csr
   // merge off the request flops.
   logic [SESSION_W-1:0] kill_value;
 
-  assign kill_write = do_write && (apb.paddr == ADDR_KILL_SESSION) && (kill_req_q == '0);
+  assign kill_write = do_write && (apb.paddr == ADDR_KILL_SESSION) && !kill_refused;
   assign kill_value = apb.pwdata[SESSION_W-1:0] & write_mask[SESSION_W-1:0];
 
   always_comb begin
@@ -612,12 +667,12 @@ module hsm_csr
   assign cfg.jrn_base          = {jrn_base_hi_q, jrn_base_lo_q, 12'd0};
   assign cfg.jrn_pages_log2    = jrn_pages_log2_q;
   assign cfg.jrn_idle_flush    = jrn_idle_flush_q;
-  assign cfg.mir_mode          = MIR_OFF;
-  assign cfg.mir_quiet         = 1'b0;
-  assign cfg.mir_interval      = 5'd8;
-  assign cfg.mir_idle          = 16'd64;
-  assign cfg.mir_detach        = 1'b0;
-  assign cfg.mir_failover      = 1'b0;
+  assign cfg.mir_mode          = mirror_mode_q;
+  assign cfg.mir_quiet         = mirror_quiet_q;
+  assign cfg.mir_interval      = mirror_interval_q;
+  assign cfg.mir_idle          = mirror_idle_q;
+  assign cfg.mir_detach        = mirror_detach_q;
+  assign cfg.mir_failover      = mirror_failover_q;
   assign cfg.jrn_consumer      = jrn_consumer_q;
   assign cfg.jrn_consumer_load = consumer_load_q;
   assign cfg.jrn_retry         = jrn_retry_q;
@@ -626,6 +681,31 @@ module hsm_csr
   assign cfg.journal_enable    = activity_q[0];
   assign cfg.report_enable     = activity_q[1];
   assign cfg.md_enable         = activity_q[2];
+
+  // ==========================================================================
+  // Mirror settings
+  // ==========================================================================
+
+  hsm_csr_mirror u_mirror (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctrl_write(do_write && (apb.paddr == ADDR_MIRROR_CTRL)),
+      .idle_write(do_write && (apb.paddr == ADDR_MIRROR_IDLE)),
+      .wdata     (apb.pwdata),
+      .write_mask(write_mask),
+      .run       (run_q),
+      .stopped   (stopped),
+      .started   (cfg.mir_started),
+      .in_flight (cfg.mir_in_flight),
+      .mode_q    (mirror_mode_q),
+      .quiet_q   (mirror_quiet_q),
+      .interval_q(mirror_interval_q),
+      .idle_q    (mirror_idle_q),
+      .detach_q  (mirror_detach_q),
+      .failover_q(mirror_failover_q),
+      .ctrl_value(mirror_ctrl_value),
+      .refused   (mirror_refused)
+  );
 
   // ==========================================================================
   // Table windows

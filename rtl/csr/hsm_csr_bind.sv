@@ -21,5 +21,15 @@ bind hsm_csr hsm_csr_chk u_chk (
     .kill_req     (kill_req_q),
     .kill_ack     (cfg.kill_ack),
     .seq_base_load(seq_base_load_q),
-    .jrn_retry    (jrn_retry_q)
+    .jrn_retry    (jrn_retry_q),
+    .run          (run_q),
+    .stopped      (stopped),
+    .mir_mode     (mirror_mode_q),
+    .mir_quiet    (mirror_quiet_q),
+    .mir_interval (mirror_interval_q),
+    .mir_idle     (mirror_idle_q),
+    .mir_detach   (mirror_detach_q),
+    .mir_failover (mirror_failover_q),
+    .mir_started  (cfg.mir_started),
+    .mir_in_flight(cfg.mir_in_flight)
 );

@@ -7,7 +7,7 @@ module hsm_csr_counters
 #(
     parameter int NUM_LANES    = FULL_LANES,
     parameter int LANE_SLOTS   = FULL_LANE_SLOTS,
-    parameter int NUM_COUNTERS = 8,
+    parameter int NUM_COUNTERS = 13,
     parameter int PORT_VALUES  = 4,
     parameter int LANE_ENTRIES = 8
 ) (
@@ -44,6 +44,11 @@ module hsm_csr_counters
   // ==========================================================================
 
   assign count_event = {
+    stat.mir_dropped,
+    stat.mir_discard,
+    stat.mir_compared,
+    stat.mir_interval,
+    stat.mir_record,
     stat.md_update,
     stat.fill,
     stat.reject,

@@ -46,6 +46,14 @@ module hsm_pnr_csr
     output logic                        cfg_report_enable,
     output logic                        cfg_md_enable,
 
+    // Mirror settings
+    output logic [                    1:0] cfg_mir_mode,
+    output logic                           cfg_mir_quiet,
+    output logic [MIR_INTERVAL_LOG2_W-1:0] cfg_mir_interval,
+    output logic [         MIR_IDLE_W-1:0] cfg_mir_idle,
+    output logic                           cfg_mir_detach,
+    output logic                           cfg_mir_failover,
+
     // Status
     input logic [NUM_PORTS-1:0] cfg_kill_ack,
     input logic [NUM_PORTS-1:0] cfg_port_idle,
@@ -58,6 +66,21 @@ module hsm_pnr_csr
     input logic                 cfg_router_idle,
     input logic                 cfg_merger_idle,
     input logic [          3:0] cfg_instr_status,
+
+    // Mirror status
+    input logic                          cfg_mir_started,
+    input logic                          cfg_mir_in_flight,
+    input logic                          cfg_mir_idle_state,
+    input logic                          cfg_mir_link_error,
+    input logic [                   2:0] cfg_mir_link_cause,
+    input logic                          cfg_digest_idle,
+    input logic                          cfg_mir_held,
+    input logic [                   1:0] cfg_mir_mismatch,
+    input logic [MIR_INTERVAL_NUM_W-1:0] cfg_mir_fail_interval,
+    input logic [             SEQ_W-1:0] cfg_mir_fail_first,
+    input logic [             SEQ_W-1:0] cfg_mir_fail_last,
+    input logic                          cfg_mir_compared_any,
+    input logic [MIR_INTERVAL_NUM_W-1:0] cfg_mir_last_compared,
 
     // Session table windows, one per port
     output logic [NUM_PORTS-1:0]                      session_req,
@@ -93,7 +116,12 @@ module hsm_pnr_csr
     input logic [MAX_LANES-1:0]                stat_lane_cancel,
     input logic [MAX_LANES-1:0]                stat_lane_fill,
     input logic [MAX_LANES-1:0]                stat_lane_uncross,
-    input logic [MAX_LANES-1:0][RESTING_W-1:0] stat_lane_resting
+    input logic [MAX_LANES-1:0][RESTING_W-1:0] stat_lane_resting,
+    input logic                                stat_mir_record,
+    input logic                                stat_mir_discard,
+    input logic                                stat_mir_interval,
+    input logic                                stat_mir_compared,
+    input logic                                stat_mir_dropped
 );
 
   hsm_apb_if apb ();
@@ -139,6 +167,12 @@ module hsm_pnr_csr
   assign cfg_journal_enable    = cfg.journal_enable;
   assign cfg_report_enable     = cfg.report_enable;
   assign cfg_md_enable         = cfg.md_enable;
+  assign cfg_mir_mode          = cfg.mir_mode;
+  assign cfg_mir_quiet         = cfg.mir_quiet;
+  assign cfg_mir_interval      = cfg.mir_interval;
+  assign cfg_mir_idle          = cfg.mir_idle;
+  assign cfg_mir_detach        = cfg.mir_detach;
+  assign cfg_mir_failover      = cfg.mir_failover;
 
   // Status
   assign cfg.kill_ack          = cfg_kill_ack;
@@ -152,6 +186,19 @@ module hsm_pnr_csr
   assign cfg.router_idle       = cfg_router_idle;
   assign cfg.merger_idle       = cfg_merger_idle;
   assign cfg.instr_status      = cfg_instr_status;
+  assign cfg.mir_started       = cfg_mir_started;
+  assign cfg.mir_in_flight     = cfg_mir_in_flight;
+  assign cfg.mir_idle_state    = cfg_mir_idle_state;
+  assign cfg.mir_link_error    = cfg_mir_link_error;
+  assign cfg.mir_link_cause    = cfg_mir_link_cause;
+  assign cfg.digest_idle       = cfg_digest_idle;
+  assign cfg.mir_held          = cfg_mir_held;
+  assign cfg.mir_mismatch      = cfg_mir_mismatch;
+  assign cfg.mir_fail_interval = cfg_mir_fail_interval;
+  assign cfg.mir_fail_first    = cfg_mir_fail_first;
+  assign cfg.mir_fail_last     = cfg_mir_fail_last;
+  assign cfg.mir_compared_any  = cfg_mir_compared_any;
+  assign cfg.mir_last_compared = cfg_mir_last_compared;
 
   // Session table windows
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_session
@@ -190,6 +237,11 @@ module hsm_pnr_csr
   assign stat.lane_fill      = stat_lane_fill;
   assign stat.lane_uncross   = stat_lane_uncross;
   assign stat.lane_resting   = stat_lane_resting;
+  assign stat.mir_record     = stat_mir_record;
+  assign stat.mir_discard    = stat_mir_discard;
+  assign stat.mir_interval   = stat_mir_interval;
+  assign stat.mir_compared   = stat_mir_compared;
+  assign stat.mir_dropped    = stat_mir_dropped;
 
   hsm_csr #(
       .NUM_LANES (NUM_LANES),

@@ -12,7 +12,7 @@ module tb_csr
   localparam int SESS_TABLE_W = SESSION_ENTRY_W + 3;
   localparam int INSTR_TABLE_W = INSTR_ENTRY_W + 1;
   localparam int WATCHDOG_CYCLES = 2000;
-  localparam int NUM_COUNTERS = 8;
+  localparam int NUM_COUNTERS = 13;
   localparam int PORT_KINDS = 4;
   localparam int LANE_KINDS = 4;
   localparam int PORT_GROUP = 'h200;
@@ -124,6 +124,15 @@ module tb_csr
     add_reg("INSTR_CMD", 'h0B0, WO, 32'h3, 0);
     add_reg("INSTR_LEGS", 'h0B4, RW, 32'h03FF_03FF, 0);
     add_reg("INSTR_STATUS", 'h0B8, RO, 32'hF, 0);
+    add_reg("MIRROR_CTRL", 'h0C0, RW, 32'h1F13, 32'h0800);
+    add_reg("MIRROR_IDLE", 'h0C4, RW, 32'hFFFF, 64);
+    add_reg("MIRROR_STATUS", 'h0C8, RO, 32'h3FF, 0);
+    add_reg("MIRROR_FAIL_INTERVAL", 'h0CC, RO, 32'hFFFF_FFFF, 0);
+    add_reg("MIRROR_FAIL_FIRST_LO", 'h0D0, RO, 32'hFFFF_FFFF, 0);
+    add_reg("MIRROR_FAIL_FIRST_HI", 'h0D4, RO, 32'hFFFF_FFFF, 0);
+    add_reg("MIRROR_FAIL_LAST_LO", 'h0D8, RO, 32'hFFFF_FFFF, 0);
+    add_reg("MIRROR_FAIL_LAST_HI", 'h0DC, RO, 32'hFFFF_FFFF, 0);
+    add_reg("MIRROR_LAST_COMPARED", 'h0E0, RO, 32'hFFFF_FFFF, 0);
     for (int c = 0; c < NUM_COUNTERS; c++) begin
       add_reg($sformatf("COUNTER%0d_LO", c), 'h100 + 8 * c, RO, 32'hFFFF_FFFF, 0);
       add_reg($sformatf("COUNTER%0d_HI", c), 'h104 + 8 * c, RO, 32'hFFFF_FFFF, 0);
@@ -237,6 +246,10 @@ module tb_csr
   logic [63:0] load_value;
   int          consumer_pulses;
   logic [63:0] consumer_at_pulse;
+  int          detach_pulses;
+  logic [ 4:0] mirror_strobes;
+  int          failover_pulses;
+  logic [ 1:0] mode_at_pulse;
 
   initial begin
     cfg.kill_ack        = '0;
@@ -249,6 +262,7 @@ module tb_csr
     cfg.jrn_idle        = 1'b1;
     cfg.router_idle     = 1'b1;
     cfg.merger_idle     = 1'b1;
+    mirror_status_idle();
     stat.released       = 1'b0;
     stat.late           = 1'b0;
     stat.late_port      = '0;
@@ -267,6 +281,11 @@ module tb_csr
     stat.lane_fill      = '0;
     stat.lane_uncross   = '0;
     stat.lane_resting   = '0;
+    stat.mir_record     = 1'b0;
+    stat.mir_discard    = 1'b0;
+    stat.mir_interval   = 1'b0;
+    stat.mir_compared   = 1'b0;
+    stat.mir_dropped    = 1'b0;
     event_percent       = 0;
     resting_percent     = 0;
     latch_addr          = -1;
@@ -277,6 +296,9 @@ module tb_csr
     foreach (lane_events_q[l, k]) lane_events_q[l][k] = 0;
     load_pulses     = 0;
     retry_pulses    = 0;
+    detach_pulses   = 0;
+    mirror_strobes  = '0;
+    failover_pulses = 0;
     consumer_pulses = 0;
     for (int c = 0; c < NUM_COUNTERS; c++) model_count[c] = '0;
   end
@@ -297,6 +319,11 @@ module tb_csr
     stat.lane_cancel    <= '0;
     stat.lane_fill      <= '0;
     stat.lane_uncross   <= '0;
+    stat.mir_record     <= mirror_strobes[0];
+    stat.mir_interval   <= mirror_strobes[1];
+    stat.mir_compared   <= mirror_strobes[2];
+    stat.mir_discard    <= mirror_strobes[3];
+    stat.mir_dropped    <= mirror_strobes[4];
     if (event_percent != 0) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         stat.port_accepted[p]  <= $urandom_range(0, 99) < event_percent;
@@ -317,6 +344,11 @@ module tb_csr
       stat.reject <= $urandom_range(0, 99) < event_percent;
       stat.fill <= $urandom_range(0, 99) < event_percent;
       stat.md_update <= $urandom_range(0, 99) < event_percent;
+      stat.mir_record <= $urandom_range(0, 99) < event_percent;
+      stat.mir_discard <= $urandom_range(0, 99) < event_percent;
+      stat.mir_interval <= $urandom_range(0, 99) < event_percent;
+      stat.mir_compared <= $urandom_range(0, 99) < event_percent;
+      stat.mir_dropped <= $urandom_range(0, 99) < event_percent;
       stat.late_port <= 4'($urandom);
       stat.reject_reason <= 5'($urandom);
       cfg.next_seq <= cfg.next_seq + 64'($urandom_range(
@@ -346,6 +378,11 @@ module tb_csr
     logic [NUM_COUNTERS-1:0] events;
     events = events_q;
     events_q = {
+      stat.mir_dropped,
+      stat.mir_discard,
+      stat.mir_compared,
+      stat.mir_interval,
+      stat.mir_record,
       stat.md_update,
       stat.fill,
       stat.reject,
@@ -397,6 +434,14 @@ module tb_csr
       load_value = cfg.seq_base;
     end
     if (rst_n && cfg.jrn_retry) retry_pulses++;
+    if (rst_n && cfg.mir_detach) begin
+      detach_pulses++;
+      mode_at_pulse = cfg.mir_mode;
+    end
+    if (rst_n && cfg.mir_failover) begin
+      failover_pulses++;
+      mode_at_pulse = cfg.mir_mode;
+    end
     if (rst_n && cfg.jrn_consumer_load && (cfg.journal_enable || !cfg.jrn_idle)) begin
       consumer_pulses++;
       consumer_at_pulse = cfg.jrn_consumer;
@@ -593,7 +638,7 @@ module tb_csr
 
   function automatic logic model_stopped();
     return !shadow['h004][0] && cfg.seq_idle && cfg.router_idle && cfg.merger_idle &&
-        (&cfg.port_idle);
+        (&cfg.port_idle) && cfg.mir_idle_state && cfg.digest_idle;
   endfunction
 
   function automatic logic [31:0] strobe_mask(logic [3:0] strb);
@@ -616,6 +661,10 @@ module tb_csr
     if ({cfg.md_enable, cfg.report_enable, cfg.journal_enable} !== shadow['h01C][2:0]) begin
       fail("activity enables differ");
     end
+    if (cfg.mir_mode !== shadow['h0C0][1:0]) fail("cfg.mir_mode differs");
+    if (cfg.mir_quiet !== shadow['h0C0][4]) fail("cfg.mir_quiet differs");
+    if (cfg.mir_interval !== shadow['h0C0][12:8]) fail("cfg.mir_interval differs");
+    if (cfg.mir_idle !== shadow['h0C4][15:0]) fail("cfg.mir_idle differs");
   endtask
 
   // Expected read of a register from the model and the status inputs
@@ -628,6 +677,13 @@ module tb_csr
       'h044: return cfg.jrn_committed[63:32];
       'h04C: return model_consumer[63:32];
       'h050: return {24'd0, cfg.jrn_failed, 3'd0, cfg.jrn_error};
+      'h0C8: return mirror_status_expected();
+      'h0CC: return cfg.mir_fail_interval;
+      'h0D0: return cfg.mir_fail_first[31:0];
+      'h0D4: return cfg.mir_fail_first[63:32];
+      'h0D8: return cfg.mir_fail_last[31:0];
+      'h0DC: return cfg.mir_fail_last[63:32];
+      'h0E0: return cfg.mir_last_compared;
       'h054, 'h060, 'h098, 'h0B0: return '0;
       default: return shadow[addr];
     endcase
@@ -636,11 +692,183 @@ module tb_csr
   task automatic model_write(int addr, logic [31:0] data, logic [3:0] strb);
     int n;
     n = find_reg(addr);
-    if (regs[n].access == RW) begin
+    if (addr inside {'h0C0, 'h0C4}) begin
+      mirror_model_write(addr, data, strb);
+    end else if (regs[n].access == RW) begin
       shadow[addr] = (shadow[addr] & ~(strobe_mask(strb) & regs[n].mask)) |
           (data & strobe_mask(strb) & regs[n].mask);
     end
     if (addr == 'h04C) model_consumer = {shadow['h04C], shadow['h048]};
+  endtask
+
+  // ==========================================================================
+  // Mirror model
+  // ==========================================================================
+
+  typedef enum {
+    TAKE_SETTING,
+    TAKE_DETACH,
+    TAKE_FAILOVER,
+    TAKE_REFUSED
+  } mirror_take_e;
+
+  int mirror_taken[mirror_take_e];
+
+  // Status inputs of a mirror that is off and idle
+  task automatic mirror_status_idle();
+    cfg.mir_started       = 1'b0;
+    cfg.mir_in_flight     = 1'b0;
+    cfg.mir_idle_state    = 1'b1;
+    cfg.mir_link_error    = 1'b0;
+    cfg.mir_link_cause    = '0;
+    cfg.digest_idle       = 1'b1;
+    cfg.mir_held          = 1'b0;
+    cfg.mir_mismatch      = '0;
+    cfg.mir_fail_interval = '0;
+    cfg.mir_fail_first    = '0;
+    cfg.mir_fail_last     = '0;
+    cfg.mir_compared_any  = 1'b0;
+    cfg.mir_last_compared = '0;
+  endtask
+
+  // MIRROR_STATUS, field by field
+  function automatic logic [31:0] mirror_status_expected();
+    logic [31:0] value;
+    value      = '0;
+    value[0]   = cfg.mir_link_error;
+    value[3:1] = cfg.mir_link_cause;
+    value[4]   = cfg.mir_mismatch[0];
+    value[5]   = cfg.mir_mismatch[1];
+    value[6]   = cfg.mir_compared_any;
+    value[7]   = cfg.mir_in_flight;
+    value[8]   = cfg.mir_held;
+    value[9]   = cfg.mir_started;
+    return value;
+  endfunction
+
+  // Register contents after a write with strobes, if it is taken
+  function automatic logic [31:0] written_value(int addr, logic [31:0] data, logic [3:0] strb);
+    return ((shadow[addr] & ~strobe_mask(strb)) | (data & strobe_mask(strb))) &
+        regs[find_reg(addr)].mask;
+  endfunction
+
+  // Rule that takes a MIRROR_CTRL write of this value, or its refusal
+  function automatic mirror_take_e mirror_rule(logic [31:0] value);
+    logic [1:0] mode;
+    logic [1:0] mode_new;
+    int         interval;
+    mode     = shadow['h0C0][1:0];
+    mode_new = value[1:0];
+    interval = int'(value[12:8]);
+    if (mode == MIR_PRIMARY && mode_new == MIR_OFF) return TAKE_DETACH;
+    if (mode == MIR_STANDBY && mode_new inside {MIR_PRIMARY, MIR_OFF}) begin
+      return (!shadow['h004][0] && !cfg.mir_in_flight) ? TAKE_FAILOVER : TAKE_REFUSED;
+    end
+    if (!model_stopped() || mode_new == 2'd3 || interval < 2 || interval > 16) begin
+      return TAKE_REFUSED;
+    end
+    if (mode_new == mode || (mode == MIR_OFF && !cfg.mir_started)) return TAKE_SETTING;
+    return TAKE_REFUSED;
+  endfunction
+
+  function automatic logic model_refuses(int addr, logic [31:0] data, logic [3:0] strb);
+    case (addr)
+      'h0C0: return mirror_rule(written_value(addr, data, strb)) == TAKE_REFUSED;
+      'h0C4: return !model_stopped() || written_value(addr, data, strb) < 3;
+      'h060: return shadow['h0C0][1:0] == MIR_STANDBY;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic mirror_model_write(int addr, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] value;
+    value = written_value(addr, data, strb);
+    if (addr == 'h0C4) begin
+      if (!model_refuses(addr, data, strb)) shadow[addr] = value;
+    end else begin
+      case (mirror_rule(value))
+        TAKE_SETTING: shadow[addr] = value;
+        TAKE_DETACH: shadow[addr][1:0] = MIR_OFF;
+        TAKE_FAILOVER: begin
+          shadow[addr][1:0] = value[1:0];
+          shadow[addr][4]   = 1'b0;
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
+  // A mirror register write checked for PSLVERR, pulses, outputs and
+  // read-back
+  task automatic mirror_write(int addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    mirror_take_e rule;
+    int           detach_then;
+    int           failover_then;
+    rule = TAKE_SETTING;
+    if (addr == 'h0C0) rule = mirror_rule(written_value(addr, data, strb));
+    else if (model_refuses(addr, data, strb)) rule = TAKE_REFUSED;
+    detach_then   = detach_pulses;
+    failover_then = failover_pulses;
+    write_reg(addr, data, rule == TAKE_REFUSED, strb);
+    model_write(addr, data, strb);
+    @(negedge clk);
+    if (detach_pulses - detach_then != int'(rule == TAKE_DETACH)) begin
+      fail($sformatf("write %03h of %08h: %0d detach pulses", addr, data,
+                     detach_pulses - detach_then));
+    end
+    if (failover_pulses - failover_then != int'(rule == TAKE_FAILOVER)) begin
+      fail($sformatf("write %03h of %08h: %0d failover pulses", addr, data,
+                     failover_pulses - failover_then));
+    end
+    if (rule inside {TAKE_DETACH, TAKE_FAILOVER} && mode_at_pulse !== shadow['h0C0][1:0]) begin
+      fail($sformatf("mode %0d at the pulse, expected %0d", mode_at_pulse, shadow['h0C0][1:0]));
+    end
+    check_outputs();
+    expect_reg(addr, shadow[addr]);
+    if (addr == 'h0C0) mirror_taken[rule]++;
+  endtask
+
+  // A directed case: the outcome the test states must also be the model's
+  task automatic mirror_case(string name, int addr, logic [31:0] data, logic refused,
+                             logic [3:0] strb = 4'hF);
+    if (model_refuses(addr, data, strb) !== refused) begin
+      fail($sformatf("%s: model gives refused %b", name, model_refuses(addr, data, strb)));
+    end
+    mirror_write(addr, data, strb);
+  endtask
+
+  function automatic logic [31:0] mirror_ctrl(int mode, bit quiet, int interval);
+    return {19'd0, 5'(interval), 3'd0, quiet, 2'd0, 2'(mode)};
+  endfunction
+
+  // Stopped, or running with every unit busy
+  task automatic set_run(bit run);
+    write_reg('h004, 32'(run));
+    model_write('h004, 32'(run), 4'hF);
+  endtask
+
+  task automatic set_busy(bit busy);
+    cfg.seq_idle       = !busy;
+    cfg.router_idle    = !busy;
+    cfg.merger_idle    = !busy;
+    cfg.mir_idle_state = !busy;
+    cfg.digest_idle    = !busy;
+  endtask
+
+  // A kill write, refused by a standby, and its request if taken
+  task automatic write_kill(logic [11:0] session);
+    logic refused;
+    refused  = model_refuses('h060, 32'(session), 4'hF);
+    kill_ack = '0;
+    write_reg('h060, {20'($urandom), session}, refused);
+    @(negedge clk);
+    if (refused && cfg.kill_req !== '0) fail("refused kill raised a request");
+    if (!refused && (cfg.kill_req !== (16'd1 << session[11:8]) || cfg.kill_session !== session))
+    begin
+      fail($sformatf("kill request %04h for session %03h", cfg.kill_req, session));
+    end
+    kill_ack = '1;
+    while (cfg.kill_req != '0) @(negedge clk);
   endtask
 
   // ==========================================================================
@@ -679,6 +907,11 @@ module tb_csr
       if (regs[n].name inside {"SESS_CMD", "INSTR_CMD", "KILL_SESSION", "CTRL", "SEQ_BASE_HI"}) begin
         continue;
       end
+      if (regs[n].name inside {"MIRROR_CTRL", "MIRROR_IDLE"}) begin
+        mirror_write(regs[n].addr, value, strb);
+        gap();
+        continue;
+      end
       pulses = retry_pulses;
       consumer_seen = consumer_pulses;
       consumer_held = cfg.jrn_consumer_load;
@@ -709,6 +942,10 @@ module tb_csr
       gap();
     end
     check_all_reads();
+
+    // Back to OFF, by detach or failover where the mode asks for it
+    mirror_write('h0C0, 32'h0000_0800);
+    if (shadow['h0C0][1:0] != MIR_OFF) fail("mirror mode not back to OFF");
 
     // Consumer write while the journal sleeps: the load is held, and taken
     // once when the journal enable is set again
@@ -758,6 +995,8 @@ module tb_csr
       cfg.router_idle = $urandom_range(0, 3) != 0;
       cfg.merger_idle = $urandom_range(0, 3) != 0;
       cfg.port_idle   = ($urandom_range(0, 3) != 0) ? '1 : 16'($urandom);
+      cfg.mir_idle_state = $urandom_range(0, 5) != 0;
+      cfg.digest_idle = $urandom_range(0, 5) != 0;
       cfg.jrn_error   = 1'($urandom);
       cfg.jrn_failed  = 4'($urandom);
       cfg.jrn_idle    = 1'($urandom);
@@ -789,6 +1028,8 @@ module tb_csr
     cfg.merger_idle = 1'b1;
     cfg.port_idle   = '1;
     cfg.jrn_idle    = 1'b1;
+    cfg.mir_idle_state = 1'b1;
+    cfg.digest_idle = 1'b1;
 
     // Unmapped and unaligned addresses
     for (int round = 0; round < 300; round++) begin
@@ -1062,7 +1303,7 @@ module tb_csr
     for (int c = 0; c < NUM_COUNTERS; c += 2) begin
       preload_value[c] = {32'($urandom_range(0, 5)), 32'hFFFF_FFFF - 32'($urandom_range(0, 40))};
     end
-    preload(8'b0101_0101);
+    preload(13'b1_0101_0101_0101);
     foreach (port_preload_mask[p, k]) begin
       port_preload_mask[p][k] = ((p + k) % 2) == 0;
       port_preload[p][k] = {32'($urandom_range(0, 5)), 32'hFFFF_FFFF - 32'($urandom_range(0, 40))};
@@ -1262,6 +1503,9 @@ module tb_csr
       event_percent = 90;
       write_reg('h00C, $urandom);
       write_reg('h080, $urandom_range(0, 4095));
+      write_reg('h0C0, mirror_ctrl(
+                $urandom_range(0, 2), 1'($urandom), $urandom_range(2, 16)));
+      write_reg('h0C4, $urandom_range(3, 'hFFFF));
       fork
         begin
           logic [31:0] rdata;
@@ -1290,7 +1534,7 @@ module tb_csr
       // An access in the first cycle after reset: a setting read or write,
       // a kill request, or a counter that counted before the reset
       event_percent = 0;
-      case (round % 4)
+      case (round % 5)
         0: expect_reg('h018, 32'hFFFF);
         1: begin
           write_reg('h014, 32'h1234);
@@ -1309,6 +1553,11 @@ module tb_csr
           kill_ack = '1;
           while (cfg.kill_req != '0) @(negedge clk);
         end
+        4: begin
+          mirror_write('h0C0, mirror_ctrl(MIR_STANDBY, 1'b1, 4));
+          write_kill(12'($urandom));
+          mirror_write('h0C0, mirror_ctrl(MIR_OFF, 1'b0, 8));
+        end
         default: begin
           if (counted_before == 0) fail("no port counter moved before the reset");
           expect_reg(port_addr(round % NUM_PORTS, 0), '0);
@@ -1322,6 +1571,211 @@ module tb_csr
       check_outputs();
     end
     if (in_access < 5) fail($sformatf("only %0d resets landed inside a table access", in_access));
+  endtask
+
+  // ==========================================================================
+  // Mirror registers
+  // ==========================================================================
+
+  task automatic test_mirror();
+    logic [31:0] data;
+    int          counts        [5];
+    int          walk_refused;
+
+    model_reset();
+
+    // Reset values, settings outputs and no pulse
+    for (int addr = 'h0C0; addr <= 'h0E0; addr += 4) expect_reg(addr, model_read(addr));
+    check_outputs();
+    if (cfg.mir_detach !== 1'b0 || cfg.mir_failover !== 1'b0) fail("mirror pulse after reset");
+    if (cfg.mir_mode !== MIR_OFF || cfg.mir_interval !== 5'd8 || cfg.mir_idle !== 16'd64) begin
+      fail("mirror settings outputs after reset");
+    end
+
+    // Every mode, QUIET and INTERVAL from OFF, with the unused bits set,
+    // then back to OFF by detach or failover
+    for (int interval = 2; interval <= 16; interval++) begin
+      for (int mode = 0; mode < 3; mode++) begin
+        data = ($urandom & ~32'h1F13) | mirror_ctrl(mode, 1'($urandom), interval);
+        mirror_case("setting from OFF", 'h0C0, data, 1'b0);
+        if (mode != MIR_OFF) begin
+          mirror_case("back to OFF", 'h0C0, mirror_ctrl(MIR_OFF, 1'b0, $urandom_range(0, 31)),
+                      1'b0);
+        end
+      end
+    end
+
+    // Refused values while stopped
+    mirror_case("MODE 3", 'h0C0, mirror_ctrl(3, 1'b0, 8), 1'b1);
+    mirror_case("INTERVAL 1", 'h0C0, mirror_ctrl(MIR_OFF, 1'b0, 1), 1'b1);
+    mirror_case("INTERVAL 17", 'h0C0, mirror_ctrl(MIR_OFF, 1'b0, 17), 1'b1);
+    mirror_case("INTERVAL 0", 'h0C0, mirror_ctrl(MIR_PRIMARY, 1'b0, 0), 1'b1);
+    mirror_case("INTERVAL 31", 'h0C0, mirror_ctrl(MIR_STANDBY, 1'b0, 31), 1'b1);
+    mirror_case("INTERVAL 2", 'h0C0, mirror_ctrl(MIR_OFF, 1'b1, 2), 1'b0);
+    mirror_case("INTERVAL 16", 'h0C0, mirror_ctrl(MIR_OFF, 1'b0, 16), 1'b0);
+
+    // MIRROR_IDLE, the strobed case merging over the value it holds
+    mirror_case("MIRROR_IDLE 2", 'h0C4, 32'd2, 1'b1);
+    mirror_case("MIRROR_IDLE 0", 'h0C4, 32'd0, 1'b1);
+    mirror_case("MIRROR_IDLE 3", 'h0C4, 32'd3, 1'b0);
+    mirror_case("MIRROR_IDLE 65535", 'h0C4, 32'hFFFF_FFFF, 1'b0);
+    mirror_case("MIRROR_IDLE 256", 'h0C4, 32'h0000_0100, 1'b0);
+    mirror_case("MIRROR_IDLE low byte 2", 'h0C4, 32'h0000_0002, 1'b0, 4'b0001);
+    mirror_case("MIRROR_IDLE 2 by strobes", 'h0C4, 32'h0000_0002, 1'b1, 4'b0011);
+    set_run(1);
+    mirror_case("MIRROR_IDLE running", 'h0C4, 32'd100, 1'b1);
+    set_run(0);
+    cfg.mir_idle_state = 1'b0;
+    mirror_case("MIRROR_IDLE mirror busy", 'h0C4, 32'd100, 1'b1);
+    expect_reg('h008, model_read('h008));
+    if (model_read('h008) !== 32'h4) fail("STATUS.IDLE model with the mirror busy");
+    cfg.mir_idle_state = 1'b1;
+    cfg.digest_idle    = 1'b0;
+    mirror_case("MIRROR_IDLE digest busy", 'h0C4, 32'd100, 1'b1);
+    mirror_case("OFF setting digest busy", 'h0C0, mirror_ctrl(MIR_OFF, 1'b0, 9), 1'b1);
+    expect_reg('h008, model_read('h008));
+    cfg.digest_idle = 1'b1;
+    expect_reg('h008, 32'h5);
+    mirror_case("MIRROR_IDLE stopped", 'h0C4, 32'd100, 1'b0);
+
+    // PRIMARY: settings only while stopped, never to STANDBY, detach at any time
+    mirror_case("OFF to PRIMARY", 'h0C0, mirror_ctrl(MIR_PRIMARY, 1'b1, 5), 1'b0);
+    mirror_case("PRIMARY to STANDBY", 'h0C0, mirror_ctrl(MIR_STANDBY, 1'b0, 5), 1'b1);
+    mirror_case("PRIMARY to MODE 3", 'h0C0, mirror_ctrl(3, 1'b0, 5), 1'b1);
+    mirror_case("PRIMARY setting stopped", 'h0C0, mirror_ctrl(MIR_PRIMARY, 1'b0, 6), 1'b0);
+    set_run(1);
+    mirror_case("PRIMARY setting running", 'h0C0, mirror_ctrl(MIR_PRIMARY, 1'b1, 7), 1'b1);
+    set_busy(1);
+    cfg.mir_started   = 1'b1;
+    cfg.mir_in_flight = 1'b1;
+    mirror_case("detach running", 'h0C0, mirror_ctrl(MIR_OFF, 1'b1, 20), 1'b0);
+    if (shadow['h0C0] !== mirror_ctrl(MIR_OFF, 1'b0, 6)) fail("detach changed more than MODE");
+    mirror_case("OFF to PRIMARY after STARTED", 'h0C0, mirror_ctrl(MIR_PRIMARY, 1'b0, 6), 1'b1);
+    set_run(0);
+    set_busy(0);
+    cfg.mir_in_flight = 1'b0;
+    mirror_case("OFF to PRIMARY after STARTED, stopped", 'h0C0, mirror_ctrl(MIR_PRIMARY, 1'b0, 6),
+                1'b1);
+    mirror_case("OFF to STANDBY after STARTED", 'h0C0, mirror_ctrl(MIR_STANDBY, 1'b0, 6), 1'b1);
+    mirror_case("OFF setting after STARTED", 'h0C0, mirror_ctrl(MIR_OFF, 1'b1, 12), 1'b0);
+    cfg.mir_started = 1'b0;
+
+    // A detach with strobes that leave MODE alone is a setting write
+    mirror_case("OFF to PRIMARY again", 'h0C0, mirror_ctrl(MIR_PRIMARY, 1'b0, 12), 1'b0);
+    mirror_case("PRIMARY INTERVAL by strobe", 'h0C0, mirror_ctrl(MIR_OFF, 1'b0, 3), 1'b0,
+                4'b0010);
+    write_kill(12'($urandom));
+    mirror_case("detach stopped", 'h0C0, mirror_ctrl(MIR_OFF, 1'b1, 16), 1'b0);
+    if (shadow['h0C0] !== mirror_ctrl(MIR_OFF, 1'b0, 3)) fail("detach changed more than MODE");
+
+    // STANDBY: no kills, failover with RUN low and nothing in flight
+    mirror_case("OFF to STANDBY", 'h0C0, mirror_ctrl(MIR_STANDBY, 1'b1, 2), 1'b0);
+    for (int round = 0; round < 4; round++) write_kill(12'($urandom));
+    mirror_case("STANDBY setting stopped", 'h0C0, mirror_ctrl(MIR_STANDBY, 1'b1, 4), 1'b0);
+    mirror_case("STANDBY to MODE 3", 'h0C0, mirror_ctrl(3, 1'b0, 4), 1'b1);
+    set_run(1);
+    mirror_case("STANDBY setting running", 'h0C0, mirror_ctrl(MIR_STANDBY, 1'b0, 4), 1'b1);
+    mirror_case("failover RUN high", 'h0C0, mirror_ctrl(MIR_PRIMARY, 1'b1, 4), 1'b1);
+    mirror_case("failover to OFF RUN high", 'h0C0, mirror_ctrl(MIR_OFF, 1'b0, 4), 1'b1);
+    set_run(0);
+    cfg.mir_in_flight = 1'b1;
+    mirror_case("failover in flight", 'h0C0, mirror_ctrl(MIR_PRIMARY, 1'b1, 4), 1'b1);
+    mirror_case("failover to OFF in flight", 'h0C0, mirror_ctrl(MIR_OFF, 1'b1, 4), 1'b1);
+    cfg.mir_in_flight = 1'b0;
+    set_busy(1);
+    cfg.mir_started = 1'b1;
+    mirror_case("failover not stopped", 'h0C0, mirror_ctrl(MIR_PRIMARY, 1'b1, 11), 1'b0);
+    if (shadow['h0C0] !== mirror_ctrl(MIR_PRIMARY, 1'b0, 4)) fail("failover kept QUIET");
+    write_kill(12'($urandom));
+    mirror_case("detach after failover", 'h0C0, mirror_ctrl(MIR_OFF, 1'b0, 4), 1'b0);
+    set_busy(0);
+    cfg.mir_started = 1'b0;
+    mirror_case("OFF to STANDBY for OFF", 'h0C0, mirror_ctrl(MIR_STANDBY, 1'b1, 13), 1'b0);
+    mirror_case("failover to OFF", 'h0C0, mirror_ctrl(MIR_OFF, 1'b1, 2), 1'b0);
+    if (shadow['h0C0] !== mirror_ctrl(MIR_OFF, 1'b0, 13)) fail("failover to OFF kept QUIET");
+
+    // Status fields read their inputs
+    for (int round = 0; round < 100; round++) begin
+      cfg.mir_started       = 1'($urandom);
+      cfg.mir_in_flight     = 1'($urandom);
+      cfg.mir_link_error    = 1'($urandom);
+      cfg.mir_link_cause    = 3'($urandom);
+      cfg.mir_held          = 1'($urandom);
+      cfg.mir_mismatch      = 2'($urandom);
+      cfg.mir_compared_any  = 1'($urandom);
+      cfg.mir_fail_interval = $urandom;
+      cfg.mir_fail_first    = {$urandom, $urandom};
+      cfg.mir_fail_last     = {$urandom, $urandom};
+      cfg.mir_last_compared = $urandom;
+      for (int addr = 'h0C8; addr <= 'h0E0; addr += 4) expect_reg(addr, model_read(addr));
+    end
+    for (int bit_index = 0; bit_index < 10; bit_index++) begin
+      mirror_status_idle();
+      case (bit_index)
+        0: cfg.mir_link_error = 1'b1;
+        1: cfg.mir_link_cause = 3'd1;
+        2: cfg.mir_link_cause = 3'd2;
+        3: cfg.mir_link_cause = 3'd4;
+        4: cfg.mir_mismatch = 2'b01;
+        5: cfg.mir_mismatch = 2'b10;
+        6: cfg.mir_compared_any = 1'b1;
+        7: cfg.mir_in_flight = 1'b1;
+        8: cfg.mir_held = 1'b1;
+        default: cfg.mir_started = 1'b1;
+      endcase
+      expect_reg('h0C8, 32'd1 << bit_index);
+    end
+    mirror_status_idle();
+
+    // Counters count their strobes
+    foreach (counts[k]) counts[k] = 0;
+    for (int round = 0; round < 300; round++) begin
+      @(posedge clk);
+      for (int k = 0; k < 5; k++) begin
+        mirror_strobes[k] = $urandom_range(0, 2) == 0;
+        counts[k] += int'(mirror_strobes[k]);
+      end
+    end
+    @(posedge clk);
+    mirror_strobes = '0;
+    repeat (4) @(negedge clk);
+    for (int k = 0; k < 5; k++) begin
+      expect_reg('h140 + 8 * k, 32'(counts[k]));
+      expect_reg('h144 + 8 * k, 32'd0);
+      if (counts[k] == 0) fail($sformatf("mirror counter %0d saw no strobe", k));
+    end
+
+    // Random walk over the rules, inputs and writes
+    walk_refused = 0;
+    for (int round = 0; round < 600; round++) begin
+      int pick;
+      pick = $urandom_range(0, 9);
+      if (pick == 0) set_run(1'($urandom_range(0, 2) == 0));
+      set_busy($urandom_range(0, 3) == 0);
+      cfg.mir_started   = $urandom_range(0, 3) == 0;
+      cfg.mir_in_flight = $urandom_range(0, 3) == 0;
+      if (pick == 1) begin
+        write_kill(12'($urandom));
+      end else if (pick == 2) begin
+        data = ($urandom_range(0, 1) == 0) ? $urandom_range(0, 5) : $urandom;
+        mirror_write('h0C4, data, ($urandom_range(0, 3) == 0) ? 4'($urandom) : 4'hF);
+      end else begin
+        data = mirror_ctrl($urandom_range(0, 3), 1'($urandom),
+                           ($urandom_range(0, 4) == 0) ? $urandom_range(0, 31) : $urandom_range(2, 16));
+        if ($urandom_range(0, 3) == 0) data |= $urandom & ~32'h1F13;
+        if (model_refuses('h0C0, data, 4'hF)) walk_refused++;
+        mirror_write('h0C0, data, ($urandom_range(0, 5) == 0) ? 4'($urandom) : 4'hF);
+      end
+    end
+    set_busy(0);
+    mirror_status_idle();
+    $display("tb_csr: mirror writes taken as setting %0d, detach %0d, failover %0d, refused %0d",
+             mirror_taken[TAKE_SETTING], mirror_taken[TAKE_DETACH], mirror_taken[TAKE_FAILOVER],
+             mirror_taken[TAKE_REFUSED]);
+    if (mirror_taken[TAKE_DETACH] < 10 || mirror_taken[TAKE_FAILOVER] < 10 ||
+        mirror_taken[TAKE_REFUSED] < 50 || walk_refused == 0) begin
+      fail("random walk took too few detach, failover or refused writes");
+    end
   endtask
 
   // ==========================================================================
@@ -1345,6 +1799,7 @@ module tb_csr
       "counters": test_counters();
       "reset":    test_reset();
       "timing":   test_timing();
+      "mirror":   test_mirror();
       default:    fail($sformatf("unknown test %s", test_name));
     endcase
 
