@@ -67,6 +67,16 @@ module hsm_ingress
   logic                                 enable_q;
   logic                                 raise;
 
+  // Standby and session replay
+  logic                                 replay_pending;
+  msg_t                                 replay_msg;
+  logic           [           TS_W-1:0] replay_key;
+  logic                                 replay_token;
+  logic                                 replay_kill;
+  logic                                 lift;
+  logic                                 failover_pending;
+  logic                                 held;
+
   // Kill injection
   logic                                 kill_request;
   logic                                 inject;
@@ -87,6 +97,9 @@ module hsm_ingress
   logic                                 decode_valid;
   logic                                 decode_raise;
   logic                                 decode_inject;
+  logic                                 decode_replay;
+  logic                                 decode_token;
+  logic                                 decode_kill;
   logic           [                3:0] decode_type;
   logic           [           TS_W-1:0] decode_timestamp;
   logic           [           TS_W-1:0] decode_tod;
@@ -121,6 +134,7 @@ module hsm_ingress
   logic                                 check_valid;
   logic                                 check_message;
   logic                                 check_inject;
+  logic                                 check_replay;
   logic           [           TS_W-1:0] check_timestamp;
   logic           [             TS_W:0] check_limit;
   msg_t                                 check_body;
@@ -162,6 +176,7 @@ module hsm_ingress
 
   // Push stage
   logic                                 push_valid;
+  logic                                 push_replay;
   port_entry_t                          push_entry;
   logic                                 push_before_kill;
   logic                                 push_kill;
@@ -237,7 +252,7 @@ module hsm_ingress
   // the session table window another. Each gate is open while any of its
   // flops may load, and in reset. Synthesis leaves these one-bit enables
   // without a gate.
-  assign control_load = decode_load || decode_valid || check_valid || push_valid
+  assign control_load = decode_load || decode_valid || check_valid || push_valid || push_replay
       || watermark_stale || kill_ack_q || last_kill || !rst_n;
 
   hsm_clock_gate u_control_gate (
@@ -264,15 +279,16 @@ module hsm_ingress
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enable_q <= 1'b0;
-    end else if (enable_q != enable) begin
+    end else if ((enable_q != enable) && !replay_pending) begin
       enable_q <= enable;
     end
   end
 
   // A rising enable (also the first cycle out of reset with the port enabled)
   // sends the release frontier down the pipeline as a watermark update. The
-  // beat slot is free in that cycle because TREADY waits for enable_q.
-  assign raise = rst_n && enable && !enable_q;
+  // beat slot is free in that cycle because TREADY waits for enable_q. A
+  // standby record holds the slot first, and the rise then waits a cycle.
+  assign raise = rst_n && enable && !enable_q && !replay_pending;
 
   // ==========================================================================
   // Kill injection
@@ -281,10 +297,11 @@ module hsm_ingress
   // A KILL_SESSION request takes the beat slot of a cycle with TREADY low.
   // It yields to a raise and to a table access that has waited its limit,
   // and it is held off in the cycle of its own acknowledge, while the
-  // register block still shows the request.
+  // register block still shows the request. The standby hold keeps it off
+  // the slot of a standby record and of the failover raise.
   assign room = fifo_count < FIFO_COUNT_W'(ACCEPT_LIMIT);
   assign kill_request = cfg.kill_req[PORT];
-  assign inject = rst_n && kill_request && !kill_ack_q && !raise && !csr_urgent && room;
+  assign inject = rst_n && kill_request && !kill_ack_q && !raise && !csr_urgent && room && !held;
 
   always_comb begin
     kill_msg          = '0;
@@ -306,17 +323,38 @@ module hsm_ingress
   assign kill_ack = kill_ack_q;
 
   // ==========================================================================
+  // Standby records and failover
+  // ==========================================================================
+
+  hsm_ingress_replay #(
+      .PORT(PORT)
+  ) u_replay (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mirror          (mirror),
+      .replay_pending  (replay_pending),
+      .replay_msg      (replay_msg),
+      .replay_key      (replay_key),
+      .replay_token    (replay_token),
+      .replay_kill     (replay_kill),
+      .lift            (lift),
+      .failover_pending(failover_pending),
+      .held            (held)
+  );
+
+  // ==========================================================================
   // Accept
   // ==========================================================================
 
-  assign tready = rst_n && enable && enable_q && room && !(csr_urgent && !csr_grant) && !inject;
+  assign tready = rst_n && enable && enable_q && room && !(csr_urgent && !csr_grant) && !inject
+      && !mirror.standby && !held;
   assign axis.tready = tready;
   assign tvalid = axis.tvalid;
   assign accept = tvalid && tready;
-  assign decode_load = accept || raise || inject;
+  assign decode_load = accept || raise || inject || lift || replay_pending;
   assign beat = msg_t'(axis.tdata);
   assign beat_heartbeat = beat.msg_type == MSG_HEARTBEAT;
-  assign body_load = (accept && !beat_heartbeat) || inject;
+  assign body_load = (accept && !beat_heartbeat) || inject || replay_pending;
 
   always_ff @(posedge control_clk) begin
     if (!rst_n) begin
@@ -332,13 +370,29 @@ module hsm_ingress
   // the only load while it is low and a beat needs it high. An injected
   // kill uses neither timestamp nor time of day, and a raise uses no time
   // of day. This keeps the late port enable off the select and off the
-  // time of day.
+  // time of day. A failover raise is the one load with the enable high that
+  // takes the frontier, and a standby record brings its own key.
   always_ff @(posedge clk) begin
     if (decode_load) begin
-      decode_raise     <= raise;
-      decode_inject    <= inject;
-      decode_type      <= inject ? MSG_CONTROL : beat.msg_type;
-      decode_timestamp <= enable_q ? beat.timestamp : port.frontier_ts;
+      decode_raise  <= raise || lift;
+      decode_inject <= inject;
+      decode_replay <= replay_pending;
+      decode_token  <= replay_token;
+      decode_kill   <= replay_kill;
+      if (inject) begin
+        decode_type <= MSG_CONTROL;
+      end else if (replay_pending) begin
+        decode_type <= replay_msg.msg_type;
+      end else begin
+        decode_type <= beat.msg_type;
+      end
+      if (replay_pending) begin
+        decode_timestamp <= replay_key;
+      end else if (enable_q && !failover_pending) begin
+        decode_timestamp <= beat.timestamp;
+      end else begin
+        decode_timestamp <= port.frontier_ts;
+      end
     end
   end
 
@@ -350,7 +404,7 @@ module hsm_ingress
 
   always_ff @(posedge clk) begin
     if (body_load) begin
-      decode_body     <= inject ? kill_msg : beat;
+      decode_body     <= inject ? kill_msg : replay_pending ? replay_msg : beat;
       decode_qty_over <= beat.quantity > cfg.max_quantity;
     end
   end
@@ -381,9 +435,10 @@ module hsm_ingress
   assign flags = session_flags[local_session[LOCAL_SESSION_W-1-:ROW_W]][local_session[COLUMN_W-1:0]];
   assign target = msg_target(decode_msg);
 
-  // An injected kill passes no check and reads no entry
+  // An injected kill passes no check and reads no entry. A standby record
+  // reads it only where the primary's throttle may have taken a token.
   assign entry_read = rst_n && decode_valid && !is_heartbeat && !decode_inject && own_port
-      && flags.configured;
+      && flags.configured && (!decode_replay || decode_token);
 
   // Reasons ahead of the killed check, then the disabled check. The killed
   // check itself is finished in the check stage, where kills still in the
@@ -437,8 +492,9 @@ module hsm_ingress
     if (decode_valid) begin
       check_message   <= !is_heartbeat;
       check_inject    <= decode_inject;
+      check_replay    <= decode_replay;
       check_timestamp <= decode_timestamp;
-      check_limit     <= decode_raise ? '1 : future_limit;
+      check_limit     <= (decode_raise || decode_replay) ? '1 : future_limit;
     end
   end
 
@@ -449,7 +505,7 @@ module hsm_ingress
       check_early_reason <= early_reason;
       check_before_kill  <= before_kill;
       check_killed       <= flags.killed || kill_now;
-      check_kill         <= is_kill || decode_inject;
+      check_kill         <= (decode_replay ? decode_kill : is_kill) || decode_inject;
       check_field_bad    <= add_bad || order_bad || control_bad || mass_session_bad;
       check_mass_by_firm <= is_mass && (decode_msg.scope == SCOPE_FIRM);
       check_control      <= is_control;
@@ -531,7 +587,9 @@ module hsm_ingress
   // Watermarks
   // ==========================================================================
 
-  // Every valid timestamp advances the watermark, accepted or rejected
+  // Every valid timestamp advances the watermark, accepted or rejected. A
+  // raise and a standby record have no time limit, so they take the
+  // larger of their key and the watermark.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       watermark <= '0;
@@ -568,21 +626,30 @@ module hsm_ingress
   // Push stage
   // ==========================================================================
 
+  // A standby record stops here. It only updates the token state and the
+  // killed flag, and never enters the FIFO.
   always_ff @(posedge control_clk) begin
     if (!rst_n) begin
-      push_valid <= 1'b0;
-    end else if (push_valid || check_valid) begin
-      push_valid <= check_valid && check_message;
+      push_valid  <= 1'b0;
+      push_replay <= 1'b0;
+    end else if (push_valid || push_replay || check_valid) begin
+      push_valid  <= check_valid && check_message && !check_replay;
+      push_replay <= check_valid && check_message && check_replay;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_valid && check_message && !check_replay) begin
+      push_entry <= check_entry;
+      push_before_kill <= check_before_kill;
+      push_kill_match <= push_valid && push_kill && (push_target == check_session);
     end
   end
 
   always_ff @(posedge clk) begin
     if (check_valid && check_message) begin
-      push_entry <= check_entry;
-      push_before_kill <= check_before_kill;
-      push_kill <= check_kill && !kill_cancel;
+      push_kill   <= check_kill && !kill_cancel;
       push_target <= check_target;
-      push_kill_match <= push_valid && push_kill && (push_target == check_session);
     end
   end
 
@@ -590,9 +657,10 @@ module hsm_ingress
   // late for this message and is forwarded
   assign push_killed = push_kill_match && last_kill && !push_before_kill && !push_entry.injected;
 
-  // Throttle, last of the checks
-  assign push_pass = push_valid && !push_entry.injected && !push_killed
-      && (push_entry.msg.verdict == RSN_NONE);
+  // Throttle, last of the checks. A standby record that read the entry
+  // takes the token the primary took, whatever the bucket holds.
+  assign push_pass = (push_valid && !push_entry.injected && !push_killed
+      && (push_entry.msg.verdict == RSN_NONE)) || push_replay;
 
   hsm_ingress_throttle u_throttle (
       .clk             (clk),
@@ -608,6 +676,7 @@ module hsm_ingress
       .check_interval  (session_entry.interval),
       .check_depth     (session_entry.depth),
       .push_pass       (push_pass),
+      .push_force      (push_replay),
       .push_reject     (push_throttled),
       .window_read_done(window_read_done),
       .window_read_tat (window_read_tat)
@@ -632,7 +701,7 @@ module hsm_ingress
   // A table write of the target in this cycle comes later in port order,
   // so the kill then leaves the flag alone, but it still reaches the
   // message right behind it, which came before the write.
-  assign kill_set  = push_valid && push_kill && (push_verdict == RSN_NONE);
+  assign kill_set  = push_kill && ((push_valid && (push_verdict == RSN_NONE)) || push_replay);
   assign kill_keep = !(csr_write && (table_addr == push_target));
 
   always_ff @(posedge control_clk) begin
@@ -649,7 +718,7 @@ module hsm_ingress
   // to keep the throttle's verdict off its enable. It is read only under
   // last_kill_mark, which a refused kill clears.
   always_ff @(posedge clk) begin
-    if (push_valid && push_kill) begin
+    if ((push_valid || push_replay) && push_kill) begin
       last_kill_target <= push_target;
     end
   end
@@ -705,7 +774,8 @@ module hsm_ingress
   // Status
   // ==========================================================================
 
-  assign idle = !decode_valid && !check_valid && !push_valid && (fifo_count == '0);
+  assign idle = !decode_valid && !check_valid && !push_valid && !push_replay && !replay_pending
+      && !failover_pending && (fifo_count == '0);
   assign port.active = enable || !idle;
 
   // ==========================================================================

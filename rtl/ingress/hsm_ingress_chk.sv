@@ -37,7 +37,16 @@ module hsm_ingress_chk
     input logic                           read_done,
     input logic                           kill_req,
     input logic                           inject,
-    input logic                           kill_ack
+    input logic                           kill_ack,
+    input logic                           queued,
+    input logic                           standby,
+    input logic                           failover,
+    input logic                           replay_valid,
+    input logic        [      PORT_W-1:0] replay_port,
+    input logic        [        TS_W-1:0] replay_key,
+    input logic                           replay_pending,
+    input logic                           lift,
+    input logic        [        TS_W-1:0] frontier_ts
 );
 
   localparam logic [PORT_W-1:0] OWN_PORT = PORT_W'(PORT);
@@ -48,7 +57,10 @@ module hsm_ingress_chk
   /* verilator lint_on UNUSEDSIGNAL */
   logic [TS_W-1:0] last_key;
 
+  logic            replay;
+
   assign pushed = push_entry.msg;
+  assign replay = replay_valid && (replay_port == OWN_PORT);
 
   // Key of the previous push, restarting from zero at reset
   always_ff @(posedge clk) begin
@@ -256,5 +268,64 @@ module hsm_ingress_chk
   a_inject_slot :
   assert property (@(posedge clk) disable iff (!rst_n) inject |-> !tready && kill_req)
   else $error("kill injected beside a beat or without a request");
+
+  // ==========================================================================
+  // Standby and session replay
+  // ==========================================================================
+
+  a_standby_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) standby |-> !tready)
+  else $error("TREADY high in standby");
+
+  a_standby_no_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) standby |-> !kill_req)
+  else $error("KILL_SESSION request in standby");
+
+  a_replay_in_standby :
+  assert property (@(posedge clk) disable iff (!rst_n) replay |-> standby)
+  else $error("standby record outside standby");
+
+  a_replay_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_valid |=> !replay_valid)
+  else $error("standby records in back-to-back cycles");
+
+  a_replay_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_pending |-> !(tvalid && tready) && !inject)
+  else $error("standby record and a beat or kill in one decode slot");
+
+  // The record's push slot is four cycles on and its counter strobe five
+  a_replay_no_push :
+  assert property (@(posedge clk) disable iff (!rst_n) replay |-> ##4 !push_valid)
+  else $error("standby record entered the port FIFO");
+
+  a_replay_no_count :
+  assert property (@(posedge clk) disable iff (!rst_n) replay |-> ##5 !queued)
+  else $error("standby record moved a port counter");
+
+  a_replay_watermark :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      replay, 4
+  ) |-> watermark >= $past(
+      replay_key, 4
+  ))
+  else $error("watermark below the key of a standby record");
+
+  // The port hold after failover counts on standby in the cycle before
+  a_failover_from_standby :
+  assert property (@(posedge clk) disable iff (!rst_n) failover |-> $past(standby))
+  else $error("failover without standby");
+
+  a_failover_lift :
+  assert property (@(posedge clk) disable iff (!rst_n) failover |-> ##[1:2] lift)
+  else $error("failover raise not taken");
+
+  a_failover_watermark :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      lift, 3
+  ) |-> watermark >= $past(
+      frontier_ts, 3
+  ))
+  else $error("watermark below the frontier after failover");
 
 endmodule

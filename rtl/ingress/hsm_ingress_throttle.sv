@@ -21,6 +21,7 @@ module hsm_ingress_throttle
     input  logic [        DEPTH_W-1:0] check_depth,
     // Push stage
     input  logic                       push_pass,
+    input  logic                       push_force,
     output logic                       push_reject,
     output logic                       window_read_done,
     output logic [           TS_W-1:0] window_read_tat
@@ -448,10 +449,12 @@ module hsm_ingress_throttle
           low: push_sum[HALF_W-1:0]
       };
 
+  // A forced take repeats a token that was taken on the primary, so it
+  // skips the bucket check and moves the state exactly as a take does
   assign push_message = push_valid && !push_window_write && !push_window_read;
   assign gate = push_message && push_pass && push_throttled;
-  assign take = gate && push_fits && check_state.in_limit;
-  assign push_reject = gate && !(push_fits && check_state.in_limit);
+  assign take = gate && ((push_fits && check_state.in_limit) || push_force);
+  assign push_reject = gate && !push_force && !(push_fits && check_state.in_limit);
   assign pick = !take ? PICK_KEEP : check_state.after ? PICK_SPENT : PICK_FRESH;
 
   assign window_read_done = push_valid && push_window_read;

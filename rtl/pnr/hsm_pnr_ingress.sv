@@ -36,6 +36,13 @@ module hsm_pnr_ingress
     input logic [NUM_PORTS-1:0] cfg_kill_req,
     input logic [SESSION_W-1:0] cfg_kill_session,
 
+    // Mirror, standby records and failover
+    input logic                     mirror_standby,
+    input logic                     mirror_replay_valid,
+    input logic        [PORT_W-1:0] mirror_replay_port,
+    input port_entry_t              mirror_replay,
+    input logic                     mirror_failover,
+
     // Session table window
     input  logic                       table_req,
     input  logic                       table_write,
@@ -52,6 +59,7 @@ module hsm_pnr_ingress
   hsm_axis_if axis ();
   hsm_port_if port ();
   hsm_cfg_if cfg ();
+  hsm_mirror_if mirror ();
   hsm_table_if #(
       .ADDR_W(LOCAL_SESSION_W),
       .DATA_W(SESSION_TABLE_W)
@@ -89,13 +97,12 @@ module hsm_pnr_ingress
   assign table_ack             = session_table.ack;
   assign table_rdata           = session_table.rdata;
 
-  // Mirror off
-  hsm_mirror_if mirror_off ();
-  assign mirror_off.standby      = 1'b0;
-  assign mirror_off.replay_valid = 1'b0;
-  assign mirror_off.replay_port  = '0;
-  assign mirror_off.replay       = '0;
-  assign mirror_off.failover     = 1'b0;
+  // Mirror
+  assign mirror.standby        = mirror_standby;
+  assign mirror.replay_valid   = mirror_replay_valid;
+  assign mirror.replay_port    = mirror_replay_port;
+  assign mirror.replay         = mirror_replay;
+  assign mirror.failover       = mirror_failover;
 
   hsm_ingress #(
       .PORT(PORT)
@@ -105,7 +112,7 @@ module hsm_pnr_ingress
       .tod          (tod),
       .axis         (axis),
       .port         (port),
-      .mirror       (mirror_off),
+      .mirror       (mirror),
       .cfg          (cfg),
       .session_table(session_table),
       .kill_ack     (kill_ack),

@@ -54,6 +54,13 @@ package ingress_tb_pkg;
     longint unsigned        killed_behind;
     int unsigned            queued_by_session    [256];
 
+    // Standby record counts
+    longint unsigned        replays;
+    longint unsigned        replay_tokens;
+    longint unsigned        replay_kills;
+    longint unsigned        replay_reads;
+    longint unsigned        replay_over;
+
     function new(int unsigned port_number);
       port = port_number;
       foreach (entry_known[i]) entry_known[i] = 1'b0;
@@ -109,6 +116,58 @@ package ingress_tb_pkg;
       expected.push_back(entry);
       flags[session[7:0]].killed = 1'b1;
       injected++;
+    endfunction
+
+    // Copy of the session state and counters, with nothing expected
+    function ingress_model clone();
+      ingress_model copy;
+      copy = new(port);
+      copy.watermark = watermark;
+      copy.flags = flags;
+      copy.entries = entries;
+      copy.entry_known = entry_known;
+      copy.entry_reads = entry_reads;
+      copy.tokens_taken = tokens_taken;
+      copy.reasons = reasons;
+      return copy;
+    endfunction
+
+    // A standby record of this port as the standby applies it: the key
+    // raises the watermark, a token taken on the primary moves the bucket
+    // from the message's own timestamp, and an accepted kill marks its
+    // target. Only a record that may have taken a token reads the entry.
+    function void replay(port_entry_t r);
+      int        local_index;
+      int        target;
+      bit [71:0] tat;
+      bit [71:0] now;
+      replays++;
+      if (r.key_ts > watermark) watermark = r.key_ts;
+      local_index = r.msg.session[7:0];
+      if (r.msg.verdict == RSN_NONE && !r.injected && r.msg.session[11:8] == port
+          && flags[local_index].configured && r.msg.msg_type != MSG_HEARTBEAT) begin
+        replay_reads++;
+        entry_reads++;
+        if (entries[local_index].interval != 0) begin
+          tat = 72'(entries[local_index].tat);
+          now = 72'(r.msg.timestamp);
+          if (((tat > now) ? tat - now : 72'd0) + 72'(entries[local_index].interval) * 72'd16
+              > 72'(entries[local_index].depth) * 72'd16) begin
+            replay_over++;
+          end
+          entries[local_index].tat =
+              64'(((tat > now) ? tat : now) + 72'(entries[local_index].interval) * 72'd16);
+          replay_tokens++;
+          tokens_taken++;
+        end
+      end
+      target = r.msg.order_id[7:0];
+      if (r.msg.verdict == RSN_NONE && r.msg.order_id[11:8] == port
+          && (r.injected || (r.msg.msg_type == MSG_CONTROL && r.msg.action == CTL_KILL_SESSION)))
+          begin
+        flags[target].killed = 1'b1;
+        replay_kills++;
+      end
     endfunction
 
     function void table_write(int addr, bit [TABLE_DATA_W-1:0] data);
@@ -278,6 +337,13 @@ package ingress_tb_pkg;
     bit require_throttle = 0;
     bit require_kills = 0;
     bit require_throttled = 0;
+    int replay_records = 0;
+    int replay_gap_pct = 40;
+    int foreign_pct = 30;
+    int replay_inject_permille = 0;
+    bit failover_raise = 0;
+    bit standby_writes = 0;
+    bit require_replay = 0;
 
     function void read_plusargs();
       burst = $test$plusargs("burst");
@@ -290,6 +356,9 @@ package ingress_tb_pkg;
       require_throttle = $test$plusargs("require_edges");
       require_kills = $test$plusargs("require_kills");
       require_throttled = $test$plusargs("require_throttled");
+      failover_raise = $test$plusargs("failover_raise");
+      standby_writes = $test$plusargs("standby_writes");
+      require_replay = $test$plusargs("require_replay");
       if (burst) begin
         gap_pct   = 0;
         pop_pct   = 100;
@@ -312,6 +381,10 @@ package ingress_tb_pkg;
       void'($value$plusargs("throttle=%d", throttle_pct));
       void'($value$plusargs("kill=%d", kill_pct));
       void'($value$plusargs("apb_kill=%d", apb_kill_pct));
+      void'($value$plusargs("replay=%d", replay_records));
+      void'($value$plusargs("replay_gap=%d", replay_gap_pct));
+      void'($value$plusargs("foreign=%d", foreign_pct));
+      void'($value$plusargs("replay_inject=%d", replay_inject_permille));
     endfunction
   endclass
 
@@ -519,6 +592,16 @@ package ingress_tb_pkg;
     EVENT_RAISE
   } event_e;
 
+  // A standby test loads the tables, takes the primary's records, reads
+  // every session back and then fails over to normal traffic
+  typedef enum int {
+    PHASE_LOAD,
+    PHASE_REPLAY,
+    PHASE_SETTLE,
+    PHASE_AUDIT,
+    PHASE_PRIMARY
+  } phase_e;
+
   class ingress_env;
 
     virtual ingress_tb_if tb;
@@ -529,6 +612,7 @@ package ingress_tb_pkg;
         .ADDR_W(TABLE_ADDR_W),
         .DATA_W(TABLE_DATA_W)
     ) table_vif;
+    virtual hsm_mirror_if mirror_vif;
 
     ingress_settings settings;
     ingress_model model;
@@ -566,6 +650,7 @@ package ingress_tb_pkg;
       bit write;
       int addr;
       bit [TABLE_DATA_W-1:0] data;
+      bit audit;
     } table_op_t;
     table_op_t              table_queue            [$];
     bit                     table_busy;
@@ -616,6 +701,34 @@ package ingress_tb_pkg;
     longint unsigned        tready_low_full;
     longint unsigned        offers_after_reset;
 
+    // Standby, session replay and failover. The primary model takes the
+    // messages and makes the records; the standby model follows the
+    // records as the design applies them, for the reads in between.
+    phase_e                 phase;
+    ingress_model           primary;
+    ingress_model           standby_model;
+    ingress_model           reference;
+    port_entry_t            replay_queue           [$];
+    longint                 replay_due             [$];
+    longint                 last_record_cycle;
+    int                     settle_quiet;
+    bit              [63:0] failover_frontier;
+    int                     frontier_hold;
+    longint                 failover_raise_cycle;
+    bit                     failover_raised;
+    longint unsigned        reasons_at_failover    [32];
+    longint unsigned        records_sent;
+    longint unsigned        records_injected;
+    longint unsigned        records_keyed;
+    longint unsigned        records_inband_kill;
+    longint unsigned        foreign_sent;
+    longint unsigned        standby_offers;
+    longint unsigned        standby_reads;
+    longint unsigned        audit_reads;
+    longint unsigned        audit_killed;
+    longint unsigned        audit_tat_moved;
+    session_entry_t         entries_at_start       [256];
+
     function new(int unsigned port_number, ingress_settings test_settings);
       port = port_number;
       settings = test_settings;
@@ -628,6 +741,9 @@ package ingress_tb_pkg;
       heartbeat_probe_cycle = -1;
       ram_count_exact = 1'b1;
       reset_end_cycle = -10;
+      phase = (settings.replay_records != 0) ? PHASE_LOAD : PHASE_PRIMARY;
+      last_record_cycle = -10;
+      failover_raise_cycle = -1;
     endfunction
 
     function void fail(string text);
@@ -726,6 +842,8 @@ package ingress_tb_pkg;
             model.table_write(table_op.addr, table_op.data);
           end else begin
             check_table_read(table_op.addr, table_vif.rdata, cycle - READ_LAG);
+            if (table_op.audit) audit_read(table_op.addr, table_vif.rdata);
+            if (phase == PHASE_REPLAY) standby_reads++;
           end
         end
         table_busy = 1'b0;
@@ -739,6 +857,14 @@ package ingress_tb_pkg;
         default: ;
       endcase
       pending = EVENT_NONE;
+
+      // Standby records reach the session stage two cycles after their
+      // strobe, and the failover raise one cycle after the failover
+      while (replay_due.size() != 0 && replay_due[0] == cycle) begin
+        void'(replay_due.pop_front());
+        model.replay(replay_queue.pop_front());
+      end
+      if (cycle == failover_raise_cycle) model.raise(failover_frontier);
 
       // Kill injected in the previous cycle, in the place of a beat
       if (tb.kill_ack === 1'b1) begin
@@ -849,6 +975,16 @@ package ingress_tb_pkg;
         end
       end
 
+      // Port held in standby
+      if (mirror_vif.standby === 1'b1) begin
+        if (axis.tready !== 1'b0) fail("TREADY high in standby");
+        if (axis.tvalid) standby_offers++;
+        if (head_valid) fail("FIFO head in standby");
+        if (port_vif.queued_accepted || port_vif.queued_rejected || port_vif.queued_throttled) begin
+          fail("counter strobe in standby");
+        end
+      end
+
       // Handshake in this cycle
       if (axis.tready && !enable) fail("TREADY high while disabled");
       if (!last_rst_n && resets_done != 0 && axis.tvalid) offers_after_reset++;
@@ -896,6 +1032,26 @@ package ingress_tb_pkg;
       last_watermark = watermark;
     endtask
 
+    // Read-back after the replay, against the primary itself, or against
+    // the standby model where the test wrote the standby's own tables
+    function void audit_read(int addr, bit [TABLE_DATA_W-1:0] data);
+      session_flags_t got_flags;
+      audit_reads++;
+      got_flags = session_flags_t'(data[130:128]);
+      if (got_flags !== reference.flags[addr]) begin
+        fail($sformatf("standby session %0d flags %b, expected %b", addr, got_flags,
+                       reference.flags[addr]));
+      end
+      if (reference.flags[addr].killed) audit_killed++;
+      if (reference.entry_known[addr]) begin
+        if (data[127:0] !== reference.entries[addr]) begin
+          fail($sformatf("standby session %0d entry %h, expected %h", addr, data[127:0],
+                         reference.entries[addr]));
+        end
+        if (reference.entries[addr].tat != entries_at_start[addr].tat) audit_tat_moved++;
+      end
+    endfunction
+
     // A read returns the entry as it stood after the beats accepted up to
     // READ_LAG + 1 cycles before its acknowledge
     function void check_table_read(int addr, bit [TABLE_DATA_W-1:0] data, longint at);
@@ -939,7 +1095,7 @@ package ingress_tb_pkg;
 
       // KILL_SESSION, held until acknowledged like the register block does.
       // Other ports' request bits toggle freely.
-      if (!kill_pending && reset_left == 0 && !draining
+      if (!kill_pending && reset_left == 0 && !draining && phase == PHASE_PRIMARY
           && ((reset_ends && settings.kill_after_reset) || chance(settings.apb_kill_pct))) begin
         start_kill();
       end
@@ -971,6 +1127,10 @@ package ingress_tb_pkg;
         ));
         default: port_vif.frontier_ts <= tod - 64'($urandom_range(4000));
       endcase
+      if (frontier_hold > 0) begin
+        frontier_hold--;
+        port_vif.frontier_ts <= failover_frontier;
+      end
 
       // Source
       if (source_taken) source_valid = 1'b0;
@@ -993,6 +1153,8 @@ package ingress_tb_pkg;
           settings.pop_pct
       )));
 
+      drive_mirror();
+
       // Table requests
       if (table_done) begin
         table_done = 1'b0;
@@ -1001,14 +1163,176 @@ package ingress_tb_pkg;
       if (!table_busy && tb.rst_n && reset_left == 0) begin
         if (table_queue.size() != 0) begin
           start_table(table_queue.pop_front());
-        end else if (!draining && chance(settings.csr_pct)) begin
-          op.write = chance(60);
+        end else if (!draining && phase inside {PHASE_REPLAY, PHASE_PRIMARY}
+                     && chance(settings.csr_pct)) begin
+          // A standby only reads, because the primary saw no write, unless
+          // the test writes the standby's own tables
+          op.write = (phase == PHASE_PRIMARY || settings.standby_writes) && chance(60);
           op.addr  = chance(80) ? stimulus.pool_index() : $urandom_range(255);
           op.data  = stimulus.random_table_word(tod);
           start_table(op);
         end
       end
       if (reset_left != 0) table_vif.req <= 1'b0;
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Standby records and failover
+    // ------------------------------------------------------------------------
+
+    // The primary's next record: an APB kill now and then (a rate per
+    // thousand records), or the next message that is not a heartbeat, as
+    // the primary's checks leave it
+    function port_entry_t next_record();
+      port_entry_t record;
+      msg_t        m;
+      if ($urandom_range(999) < settings.replay_inject_permille) begin
+        primary.inject({4'(port), 8'(chance(30) ? stimulus.pool_index() : $urandom)});
+      end
+      while (primary.expected.size() == 0) begin
+        m = stimulus.make(tod, primary.watermark, max_quantity, primary);
+        primary.take(m, tod, max_quantity);
+      end
+      record = primary.expected.pop_front();
+      if (!record.injected && record.msg.session[11:8] == port) begin
+        primary.queued_by_session[record.msg.session[7:0]]--;
+      end
+      return record;
+    endfunction
+
+    // Record fields while no record is shown, and the records of other
+    // ports. Half of them are accepted kills of this port's sessions.
+    function port_entry_t other_record();
+      port_entry_t record;
+      record = PORT_ENTRY_W'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                              $urandom, $urandom, $urandom, $urandom});
+      if (chance(50)) begin
+        record.msg.msg_type = MSG_CONTROL;
+        record.msg.action = CTL_KILL_SESSION;
+        record.msg.verdict = RSN_NONE;
+        record.msg.order_id[11:0] = {4'(port), 8'(stimulus.pool_index())};
+        record.msg.session = {4'(port), 8'(stimulus.pool_index())};
+        record.injected = chance(50);
+        record.msg.injected = record.injected;
+      end
+      return record;
+    endfunction
+
+    function void compare_models();
+      if (model.watermark != primary.watermark) begin
+        fail($sformatf("standby model watermark %h, primary %h", model.watermark,
+                       primary.watermark));
+      end
+      if (model.tokens_taken != primary.tokens_taken) begin
+        fail($sformatf("standby model took %0d tokens, primary %0d", model.tokens_taken,
+                       primary.tokens_taken));
+      end
+      foreach (primary.flags[i]) begin
+        if (model.flags[i] != primary.flags[i]) fail($sformatf("standby model flags %0d", i));
+        if (primary.entry_known[i] && model.entries[i] != primary.entries[i]) begin
+          fail($sformatf("standby model entry %0d", i));
+        end
+      end
+    endfunction
+
+    task automatic drive_mirror();
+      port_entry_t record;
+      table_op_t   op;
+
+      mirror_vif.replay_valid <= 1'b0;
+      mirror_vif.failover <= 1'b0;
+      if (settings.replay_records == 0) return;
+      mirror_vif.replay_port <= 4'($urandom);
+      mirror_vif.replay <= other_record();
+
+      case (phase)
+        PHASE_LOAD: begin
+          if (table_queue.size() == 0 && !table_busy) begin
+            primary = model.clone();
+            entries_at_start = model.entries;
+            phase = PHASE_REPLAY;
+          end
+        end
+
+        // At most one record every second cycle, over all ports
+        PHASE_REPLAY: begin
+          if (cycle - last_record_cycle >= 2 && !chance(settings.replay_gap_pct)) begin
+            last_record_cycle = cycle;
+            mirror_vif.replay_valid <= 1'b1;
+            if (chance(settings.foreign_pct)) begin
+              foreign_sent++;
+              mirror_vif.replay_port <= 4'(port + $urandom_range(15, 1));
+            end else begin
+              record = next_record();
+              mirror_vif.replay_port <= 4'(port);
+              mirror_vif.replay <= record;
+              replay_queue.push_back(record);
+              replay_due.push_back(cycle + 3);
+              records_sent++;
+              if (record.injected) records_injected++;
+              if (record.key_ts != record.msg.timestamp) records_keyed++;
+              if (!record.injected && record.msg.verdict == RSN_NONE
+                  && record.msg.msg_type == MSG_CONTROL && record.msg.action == CTL_KILL_SESSION)
+                records_inband_kill++;
+              if (records_sent == longint'(settings.replay_records)) begin
+                phase = PHASE_SETTLE;
+                settle_quiet = 0;
+              end
+            end
+          end
+        end
+
+        // Read every session back once the last record has landed
+        PHASE_SETTLE: begin
+          if (replay_due.size() == 0 && tb.idle && !table_busy && table_queue.size() == 0) begin
+            settle_quiet++;
+          end else begin
+            settle_quiet = 0;
+          end
+          if (settle_quiet >= 8) begin
+            reference = settings.standby_writes ? model : primary;
+            for (int i = 0; i < 256; i++) begin
+              op.write = 1'b0;
+              op.addr  = i;
+              op.data  = '0;
+              op.audit = 1'b1;
+              table_queue.push_back(op);
+            end
+            phase = PHASE_AUDIT;
+          end
+        end
+
+        // Failover, with the frontier held while the port samples it
+        PHASE_AUDIT: begin
+          if (table_queue.size() == 0 && !table_busy) begin
+            if (port_vif.watermark != primary.watermark) begin
+              fail($sformatf("standby watermark %h, primary %h", port_vif.watermark,
+                             primary.watermark));
+            end
+            standby_model = model;
+            if (!settings.standby_writes) begin
+              compare_models();
+              primary.entry_reads = model.entry_reads;
+              model = primary;
+            end
+            reasons_at_failover = model.reasons;
+            if (settings.failover_raise) begin
+              failover_frontier = model.watermark + 64'($urandom_range(20000, 1));
+            end else begin
+              failover_frontier = model.watermark
+                  - 64'($urandom_range(int'(model.watermark > 20000) * 20000));
+            end
+            failover_raised = failover_frontier > model.watermark;
+            frontier_hold = 4;
+            failover_raise_cycle = cycle + 3;
+            last_pop_cycle = cycle;
+            mirror_vif.failover <= 1'b1;
+            mirror_vif.standby <= 1'b0;
+            phase = PHASE_PRIMARY;
+          end
+        end
+        default: ;
+      endcase
     endtask
 
     function void start_kill();
@@ -1056,6 +1380,11 @@ package ingress_tb_pkg;
       cfg.max_quantity <= max_quantity;
       cfg.kill_req <= '0;
       cfg.kill_session <= '0;
+      mirror_vif.standby <= phase != PHASE_PRIMARY;
+      mirror_vif.replay_valid <= 1'b0;
+      mirror_vif.replay_port <= '0;
+      mirror_vif.replay <= '0;
+      mirror_vif.failover <= 1'b0;
       table_vif.req <= 1'b0;
       table_vif.write <= 1'b0;
       table_vif.addr <= '0;
@@ -1073,7 +1402,8 @@ package ingress_tb_pkg;
 
       // Traffic, started once the session pool is loaded
       limit = settings.cycles;
-      while (cycle < limit) begin
+      while (cycle < limit || phase != PHASE_PRIMARY) begin
+        if (cycle > limit + 100000) $fatal(1, "watchdog: standby phases did not end");
         @(posedge tb.clk);
         cycle++;
         sample ();
@@ -1102,6 +1432,47 @@ package ingress_tb_pkg;
 
       finish();
     endtask
+
+    function void finish_replay();
+      if (records_sent < longint'(settings.replay_records)) fail("fewer records than asked for");
+      if (audit_reads != 256) fail($sformatf("%0d sessions read back, expected 256", audit_reads));
+      if (settings.require_replay) begin
+        if (standby_model.replay_tokens == 0) fail("no token taken by a record");
+        if (audit_tat_moved == 0) fail("no token state moved by the records");
+        if (records_inband_kill == 0) fail("no in-band kill among the records");
+        if (settings.replay_inject_permille != 0 && records_injected == 0) fail("no injected kill record");
+        if (records_keyed == 0) fail("no record ordered by the watermark");
+        if (foreign_sent == 0) fail("no record of another port");
+        if (standby_offers == 0) fail("no beat offered in standby");
+        if (settings.csr_pct != 0 && standby_reads == 0) fail("no table read between records");
+        if (settings.failover_raise && !failover_raised) fail("failover did not raise the watermark");
+        if (settings.standby_writes && standby_model.replay_over == 0) begin
+          fail("no record took a token that the standby's own bucket lacked");
+        end
+        if (model.reasons[RSN_THROTTLED] == reasons_at_failover[RSN_THROTTLED]) begin
+          fail("no message throttled after failover");
+        end
+        if (model.reasons[RSN_SESSION_KILLED] == reasons_at_failover[RSN_SESSION_KILLED]) begin
+          fail("no message of a killed session after failover");
+        end
+        if (model.reasons[RSN_TS_BEHIND] == reasons_at_failover[RSN_TS_BEHIND]) begin
+          fail("no message behind the watermark after failover");
+        end
+      end
+      $display("ingress: %0d records (%0d injected, %0d in-band kills, %0d keyed), %0d of others",
+               records_sent, records_injected, records_inband_kill, records_keyed, foreign_sent);
+      $display("ingress: standby took %0d tokens (%0d past its own bucket), marked %0d kills",
+               standby_model.replay_tokens, standby_model.replay_over, standby_model.replay_kills);
+      $display("ingress: %0d table reads between records", standby_reads);
+      $display("ingress: read back %0d sessions, %0d killed, %0d token states moved",
+               audit_reads, audit_killed, audit_tat_moved);
+      $display("ingress: %0d beats offered in standby, failover raise %0b", standby_offers,
+               failover_raised);
+      $display("ingress: after failover throttled %0d, killed %0d, behind %0d",
+               model.reasons[RSN_THROTTLED] - reasons_at_failover[RSN_THROTTLED],
+               model.reasons[RSN_SESSION_KILLED] - reasons_at_failover[RSN_SESSION_KILLED],
+               model.reasons[RSN_TS_BEHIND] - reasons_at_failover[RSN_TS_BEHIND]);
+    endfunction
 
     function void finish();
       longint unsigned session_ram;
@@ -1206,6 +1577,7 @@ package ingress_tb_pkg;
         fail("no KILL_SESSION in the first cycle after a reset");
       end
       if (pops == 0 && !settings.heartbeats_only) fail("no message reached the FIFO head");
+      if (settings.replay_records != 0) finish_replay();
 
       $display(
           "ingress: %0d cycles, %0d beats, %0d messages, %0d heartbeats (%0d valid), %0d heads",

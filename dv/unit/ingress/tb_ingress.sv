@@ -26,13 +26,7 @@ module tb_ingress;
   initial tb.clk = 1'b0;
   always #5 tb.clk = !tb.clk;
 
-  // Mirror off
-  hsm_mirror_if mirror_off ();
-  assign mirror_off.standby      = 1'b0;
-  assign mirror_off.replay_valid = 1'b0;
-  assign mirror_off.replay_port  = '0;
-  assign mirror_off.replay       = '0;
-  assign mirror_off.failover     = 1'b0;
+  hsm_mirror_if mirror ();
 
   hsm_ingress #(
       .PORT(PORT)
@@ -42,7 +36,7 @@ module tb_ingress;
       .tod          (tb.tod),
       .axis         (axis),
       .port         (port),
-      .mirror       (mirror_off),
+      .mirror       (mirror),
       .cfg          (cfg),
       .session_table(session_table),
       .kill_ack     (tb.kill_ack),
@@ -59,6 +53,7 @@ module tb_ingress;
     env.port_vif = port;
     env.cfg = cfg;
     env.table_vif = session_table;
+    env.mirror_vif = mirror;
     env.run();
     $finish;
   end

@@ -15,6 +15,7 @@ module tb_throttle;
 
   int unsigned                       operations = 100000;
   int                                region = 0;
+  int                                force_pct = 0;
 
   // ==========================================================================
   // Design
@@ -33,6 +34,7 @@ module tb_throttle;
   logic        [     INTERVAL_W-1:0] check_interval;
   logic        [        DEPTH_W-1:0] check_depth;
   logic                              push_pass;
+  logic                              push_force;
   logic                              push_reject;
   logic                              window_read_done;
   logic        [           TS_W-1:0] window_read_tat;
@@ -54,6 +56,7 @@ module tb_throttle;
       .check_interval  (check_interval),
       .check_depth     (check_depth),
       .push_pass       (push_pass),
+      .push_force      (push_force),
       .push_reject     (push_reject),
       .window_read_done(window_read_done),
       .window_read_tat (window_read_tat)
@@ -77,13 +80,14 @@ module tb_throttle;
     logic [INTERVAL_W-1:0] interval;
     logic [DEPTH_W-1:0]    depth;
     logic                  pass;
+    logic                  forced;
     logic [TS_W-1:0]       tat;
     logic                  reject;
   } op_t;
 
-  logic        [      TS_W-1:0] model_tat     [POOL];
-  logic        [INTERVAL_W-1:0] model_interval[POOL];
-  logic        [   DEPTH_W-1:0] model_depth   [POOL];
+  logic        [      TS_W-1:0] model_tat        [POOL];
+  logic        [INTERVAL_W-1:0] model_interval   [POOL];
+  logic        [   DEPTH_W-1:0] model_depth      [POOL];
   logic        [      TS_W-1:0] now;
 
   int unsigned                  errors = 0;
@@ -92,6 +96,8 @@ module tb_throttle;
   int unsigned                  chained = 0;
   int unsigned                  carries = 0;
   int unsigned                  reads = 0;
+  int unsigned                  forced_takes = 0;
+  int unsigned                  forced_over = 0;
 
   // Exact bucket rule, in signed words wide enough for every sum
   function automatic logic bucket_take(int session, logic [TS_W-1:0] timestamp);
@@ -112,6 +118,24 @@ module tb_throttle;
     if (next[TS_W-1:32] != model_tat[session][TS_W-1:32]) carries++;
     model_tat[session] = next;
     return 1'b1;
+  endfunction
+
+  // A forced take moves the state as a take does, with no bucket check
+  function automatic void bucket_force(int session, logic [TS_W-1:0] timestamp);
+    logic signed [71:0] tat;
+    logic signed [71:0] stamp;
+    logic signed [71:0] spacing;
+    logic signed [71:0] limit;
+    logic signed [71:0] debt;
+    tat = 72'(model_tat[session]);
+    stamp = 72'(timestamp);
+    spacing = 72'(model_interval[session]) * 72'sd16;
+    limit = 72'(model_depth[session]) * 72'sd16;
+    debt = tat - stamp;
+    if (debt < 0) debt = 0;
+    if (debt + spacing > limit) forced_over++;
+    model_tat[session] = 64'(((tat > stamp) ? tat : stamp) + spacing);
+    forced_takes++;
   endfunction
 
   // ==========================================================================
@@ -192,6 +216,7 @@ module tb_throttle;
     op.interval  = '0;
     op.depth     = '0;
     op.pass      = 1'b0;
+    op.forced    = 1'b0;
     op.tat       = '0;
     op.reject    = 1'b0;
     return op;
@@ -219,7 +244,10 @@ module tb_throttle;
         op.interval = model_interval[op.session];
         op.depth = model_depth[op.session];
         op.reject = 1'b0;
-        if (op.pass && (op.interval != '0)) begin
+        if (op.pass && (force_pct != 0)) op.forced = chance(force_pct);
+        if (op.forced) begin
+          if (op.interval != '0) bucket_force(op.session, op.timestamp);
+        end else if (op.pass && (op.interval != '0)) begin
           op.reject = !bucket_take(op.session, op.timestamp);
           if (op.reject) refused++;
           else taken++;
@@ -265,7 +293,9 @@ module tb_throttle;
       check_interval  = INTERVAL_W'($urandom);
       check_depth     = DEPTH_W'($urandom);
     end
-    push_pass = push_op.kind == OP_MESSAGE ? push_op.pass : 1'(($urandom));
+    push_pass  = push_op.kind == OP_MESSAGE ? push_op.pass : 1'(($urandom));
+    push_force = push_op.forced;
+    if ((push_op.kind != OP_MESSAGE) && (force_pct != 0)) push_force = 1'($urandom);
   endtask
 
   task automatic check_push(int index);
@@ -296,6 +326,7 @@ module tb_throttle;
     int last_session;
     void'($value$plusargs("operations=%d", operations));
     void'($value$plusargs("region=%d", region));
+    void'($value$plusargs("force=%d", force_pct));
     now = start_time();
     decode_op = idle_op();
     check_op = idle_op();
@@ -342,6 +373,13 @@ module tb_throttle;
     if ((taken == 0) || (refused == 0) || (carries == 0) || (reads == 0)) begin
       errors++;
       $error("stimulus missed a case");
+    end
+    if ((force_pct != 0) && (forced_over == 0)) begin
+      errors++;
+      $error("no forced take past the bucket limit");
+    end
+    if (force_pct != 0) begin
+      $display("tb_throttle: %0d forced takes, %0d past the limit", forced_takes, forced_over);
     end
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED: %0d errors", errors);
