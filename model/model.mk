@@ -2,13 +2,18 @@
 # model.mk : Murphi model checks, run outside CI
 # ============================================================================
 
-MODELS       := order release
+MODELS       := order release mirror
 MODEL_BUILD  := $(BUILD)/model
 
 # The release model checks progress with its own invariant, because its
 # drained end state repeats and would read as a stuck state
 MODEL_FLAGS_order   := --deadlock-detection stuck
 MODEL_FLAGS_release := --deadlock-detection off
+
+# The pair model checks progress with its own invariant, because detach and
+# the primary stop are enabled in nearly every state and would hide a stuck
+# pair. Two threads keep it to a fair share of a shared machine.
+MODEL_FLAGS_mirror  := --deadlock-detection off --threads 2
 
 .PHONY: model $(addprefix model-,$(MODELS))
 
