@@ -18,10 +18,18 @@ module hsm_pnr_sequencer
     output logic        [NUM_PORTS-1:0][TS_W-1:0] port_frontier_ts,
 
     // Sequenced stream
-    output logic     out_valid,
-    output seq_msg_t out_data,
-    input  logic     out_journal_ready,
-    input  logic     out_router_ready,
+    output logic                out_valid,
+    output seq_msg_t            out_data,
+    output logic     [TS_W-1:0] out_key_ts,
+    input  logic                out_journal_ready,
+    input  logic                out_router_ready,
+
+    // Standby records
+    input  logic                     mirror_standby,
+    input  logic                     mirror_replay_valid,
+    input  logic        [PORT_W-1:0] mirror_replay_port,
+    input  port_entry_t              mirror_replay,
+    output logic        [ SEQ_W-1:0] mirror_next_seq,
 
     // Settings and status
     input  logic                 cfg_run,
@@ -58,6 +66,7 @@ module hsm_pnr_sequencer
   // Sequenced stream
   assign out_valid          = out.valid;
   assign out_data           = out.data;
+  assign out_key_ts         = out.key_ts;
   assign out.journal_ready  = out_journal_ready;
   assign out.router_ready   = out_router_ready;
 
@@ -77,22 +86,23 @@ module hsm_pnr_sequencer
   assign stat_stall_journal = stat.stall_journal;
   assign stat_stall_router  = stat.stall_router;
 
-  // Mirror off
-  hsm_mirror_if mirror_off ();
-  assign mirror_off.standby      = 1'b0;
-  assign mirror_off.replay_valid = 1'b0;
-  assign mirror_off.replay_port  = '0;
-  assign mirror_off.replay       = '0;
+  // Standby records
+  hsm_mirror_if mirror ();
+  assign mirror.standby      = mirror_standby;
+  assign mirror.replay_valid = mirror_replay_valid;
+  assign mirror.replay_port  = mirror_replay_port;
+  assign mirror.replay       = mirror_replay;
+  assign mirror_next_seq     = mirror.next_seq;
 
   hsm_sequencer u_sequencer (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .tod  (tod),
+      .tod(tod),
       .ports(ports),
-      .out  (out),
-      .mirror(mirror_off),
-      .cfg  (cfg),
-      .stat (stat)
+      .out(out),
+      .mirror(mirror),
+      .cfg(cfg),
+      .stat(stat)
   );
 
 endmodule

@@ -341,9 +341,13 @@ module hsm_sequencer
   // Horizon releases wait while an empty port is missing from the sampled
   // minimum, and in the cycle a port becomes active. Each row drives its own
   // pop, and the late inputs (active, ready) enter only at the last gates.
+  // A message is popped only into an empty output register with both sinks
+  // ready, because the mirror lowers the readies to hold releases back, and
+  // a popped message must be offered until it is taken. A pop in the cycle
+  // of a take would leave the mirror no way to refuse it.
   assign horizon_open = !missing_q && !(|(active & ~active_q));
-  assign out_free     = !out.valid || out.fire;
-  assign go           = rst_n && cfg.run && out_free && !popped_q;
+  assign out_free     = !out.valid && out.journal_ready && out.router_ready;
+  assign go           = rst_n && cfg.run && !mirror.standby && out_free && !popped_q;
   assign pop          = win & (time_q | (horizon_q & {NUM_PORTS{horizon_open}})) & {NUM_PORTS{go}};
   assign release_now  = |pop;
 
@@ -376,12 +380,24 @@ module hsm_sequencer
   // ==========================================================================
 
   logic [SEQ_W-1:0] seq;
+  logic             seq_step;
+  seq_key_t         replay_key;
+  logic             replay_ahead;
+
+  // A standby record takes a number and raises the frontier to its key as
+  // a release would, but never lowers it
+  assign replay_key.ts   = mirror.replay.key_ts;
+  assign replay_key.rank = mirror.replay_port - mirror.replay.key_ts[PORT_W-1:0];
+  assign replay_ahead    = key_less(frontier, replay_key);
+  assign seq_step        = release_now || mirror.replay_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       frontier <= '0;
     end else if (release_now && !(|(win & below_q))) begin
       frontier <= chosen_key;
+    end else if (mirror.replay_valid && replay_ahead) begin
+      frontier <= replay_key;
     end
   end
 
@@ -401,7 +417,7 @@ module hsm_sequencer
         seq[SEQ_PIECE*k+:SEQ_PIECE] <= '0;
       end else if (cfg.seq_base_load) begin
         seq[SEQ_PIECE*k+:SEQ_PIECE] <= cfg.seq_base[SEQ_PIECE*k+:SEQ_PIECE];
-      end else if (release_now && carry) begin
+      end else if (seq_step && carry) begin
         seq[SEQ_PIECE*k+:SEQ_PIECE] <= seq[SEQ_PIECE*k+:SEQ_PIECE] + 1'b1;
       end
     end

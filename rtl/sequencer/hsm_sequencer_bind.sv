@@ -29,5 +29,9 @@ bind hsm_sequencer hsm_sequencer_chk #(
     .limit_borrow (limit_borrow_q),
     .limit        (limit_q),
     .limit_valid  (limit_valid_q),
-    .time_flag    (time_q)
+    .time_flag    (time_q),
+    .standby      (mirror.standby),
+    .replay_valid (mirror.replay_valid),
+    .replay_port  (mirror.replay_port),
+    .replay_ts    (mirror.replay.key_ts)
 );

@@ -34,7 +34,11 @@ module hsm_sequencer_chk
     input logic                          limit_borrow,
     input logic        [       TS_W-1:0] limit,
     input logic                          limit_valid,
-    input logic        [  NUM_PORTS-1:0] time_flag
+    input logic        [  NUM_PORTS-1:0] time_flag,
+    input logic                          standby,
+    input logic                          replay_valid,
+    input logic        [     PORT_W-1:0] replay_port,
+    input logic        [       TS_W-1:0] replay_ts
 );
 
   localparam int KEY_W = TS_W + PORT_W;
@@ -57,6 +61,9 @@ module hsm_sequencer_chk
   logic [    SEQ_W-1:0] expect_seq;
   logic [    SEQ_W-1:0] count_seq;
   logic [NUM_PORTS-1:0] head_seen;
+  logic [    KEY_W-1:0] replay_key;
+
+  assign replay_key = {replay_ts, replay_port - replay_ts[PORT_W-1:0]};
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_key
     assign key[p] = {head[p].key_ts, PORT_W'(p) - head[p].key_ts[PORT_W-1:0]};
@@ -85,13 +92,18 @@ module hsm_sequencer_chk
       head_seen <= head_valid & ~pop;
       if (seq_base_load) begin
         count_seq <= seq_base;
-      end else if (|pop) begin
+      end else if (|pop || replay_valid) begin
         count_seq <= count_seq + 1'b1;
       end
       if (|pop) begin
         any_released <= 1'b1;
         if (!any_released || popped_key > max_key) begin
           max_key <= popped_key;
+        end
+      end else if (replay_valid) begin
+        any_released <= 1'b1;
+        if (!any_released || replay_key > max_key) begin
+          max_key <= replay_key;
         end
       end
     end
@@ -237,7 +249,7 @@ module hsm_sequencer_chk
   assign due_horizon = smallest & horizon_ok;
   assign due_aged = smallest & aged;
   assign window_kept = hold_window == hold_q;
-  assign steady     = run && journal_ready && router_ready && joined == '0
+  assign steady     = run && !standby && journal_ready && router_ready && joined == '0
                       && tod - tod_q < TOD_STEP_LIMIT;
   assign floor_held = !floor_valid || popped_key >= floor_key
                       || (|(pop & rejoined) && popped_key[KEY_W-1:PORT_W] >= floor_key[KEY_W-1:PORT_W]);
@@ -389,6 +401,16 @@ module hsm_sequencer_chk
 
   release_frees_output :
   assert property (@(posedge clk) disable iff (!rst_n) |pop |-> !out_valid || fire);
+
+  pop_into_empty_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |pop |-> !out_valid && journal_ready && router_ready);
+
+  no_release_in_standby :
+  assert property (@(posedge clk) disable iff (!rst_n) standby |-> !(|pop));
+
+  replay_only_in_standby :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_valid |-> standby && !(|pop));
 
   smallest_head :
   assert property (@(posedge clk) disable iff (!rst_n) |pop |-> !skipped);

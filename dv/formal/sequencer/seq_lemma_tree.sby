@@ -10,7 +10,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D SEQ_PROVE_TREE --top seq_formal hsm_pkg.sv hsm_port_if.sv hsm_seq_if.sv hsm_cfg_if.sv hsm_stat_if.sv hsm_clock_gate.sv hsm_seq_horizon.sv hsm_sequencer.sv seq_formal.sv
+read_slang -D SEQ_PROVE_TREE --top seq_formal hsm_pkg.sv hsm_port_if.sv hsm_seq_if.sv hsm_cfg_if.sv hsm_stat_if.sv hsm_mirror_if.sv hsm_clock_gate.sv hsm_seq_horizon.sv hsm_sequencer.sv seq_formal.sv
 prep -top seq_formal
 # The compare matrix takes the engine clock in place of its gated clock,
 # because the engines take one clock. Each of its flops keeps the enable
@@ -25,6 +25,7 @@ rtl/if/hsm_port_if.sv
 rtl/if/hsm_seq_if.sv
 rtl/if/hsm_cfg_if.sv
 rtl/if/hsm_stat_if.sv
+rtl/if/hsm_mirror_if.sv
 rtl/lib/hsm_clock_gate.sv
 rtl/sequencer/hsm_seq_horizon.sv
 rtl/sequencer/hsm_sequencer.sv

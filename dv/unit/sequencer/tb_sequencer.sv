@@ -121,12 +121,17 @@ module tb_sequencer;
   hsm_cfg_if cfg ();
   hsm_stat_if stat ();
 
-  // Mirror off
-  hsm_mirror_if mirror_off ();
-  assign mirror_off.standby      = 1'b0;
-  assign mirror_off.replay_valid = 1'b0;
-  assign mirror_off.replay_port  = '0;
-  assign mirror_off.replay       = '0;
+  // Mirror, off except in the standby test
+  logic                      standby = 1'b0;
+  logic                      replay_valid = 1'b0;
+  logic         [PORT_W-1:0] replay_port = '0;
+  port_entry_t               replay = '0;
+
+  hsm_mirror_if mirror ();
+  assign mirror.standby      = standby;
+  assign mirror.replay_valid = replay_valid;
+  assign mirror.replay_port  = replay_port;
+  assign mirror.replay       = replay;
 
   hsm_sequencer dut (
       .clk  (clk),
@@ -134,7 +139,7 @@ module tb_sequencer;
       .tod  (tod),
       .ports(ports),
       .out  (out),
-      .mirror(mirror_off),
+      .mirror(mirror),
       .cfg  (cfg),
       .stat (stat)
   );
@@ -449,6 +454,49 @@ module tb_sequencer;
     add_event(1, cycle + 2, EV_MESSAGE, 64'(20));
     drain(20000);
     check(model.late_count == 2, $sformatf("late pair: %0d late, 2 expected", model.late_count));
+  endtask
+
+  // Standby: heads wait, records take numbers and raise the frontier, and
+  // the waiting heads below the largest record key leave late afterwards
+  task automatic test_standby();
+    logic [63:0] record_ts;
+    logic [63:0] first_seq;
+    int          records;
+    setup(13'd100, 100);
+    for (int p = 2; p < NUM_PORTS; p++) add_event(p, cycle + 1, EV_DISABLE, 0);
+    run_cycles(4);
+    standby <= 1'b1;
+    run_cycles(2);
+    for (int k = 0; k < 4; k++) begin
+      add_event(k % 2, cycle + 2 + k, EV_MESSAGE, tod - 64'(600 - k));
+    end
+    run_cycles(100);
+    check(model.released == 0, "standby: a head was released");
+    first_seq = cfg.next_seq;
+    record_ts = tod + 64'(3000);
+    records   = 9;
+    for (int k = 0; k < records; k++) begin
+      @(posedge clk);
+      replay_valid  <= 1'b1;
+      replay_port   <= PORT_W'(5 + k % 3);
+      replay        <= make_entry(5, record_ts - 64'(2 * (records - 1 - k)), 0);
+      replay.key_ts <= record_ts - 64'(2 * (records - 1 - k));
+      model.next_seq++;
+      @(posedge clk);
+      replay_valid <= 1'b0;
+    end
+    // The last record has the largest key
+    if (!model.any_released || make_key(5 + (records - 1) % 3, record_ts) > model.max_key) begin
+      model.max_key = make_key(5 + (records - 1) % 3, record_ts);
+    end
+    model.any_released = 1;
+    run_cycles(4);
+    check(cfg.next_seq == first_seq + 64'(records), "standby: records did not take numbers");
+    check(frontier_seen == record_ts, "standby: frontier not at the largest record key");
+    check(model.released == 0, "standby: a head was released during records");
+    standby <= 1'b0;
+    drain(20000);
+    check(model.late_count == 4, $sformatf("standby: %0d late, 4 expected", model.late_count));
   endtask
 
   // One port falls silent while the time of day jumps past 2^31 and 2^32 ns
@@ -783,6 +831,7 @@ module tb_sequencer;
       "cex_reenable":          test_cex_reenable();
       "hold_changes":          test_hold_changes();
       "tod_wrap":              test_tod_wrap();
+      "standby":               test_standby();
       default: begin
         $error("unknown test %s", test_name);
         failures++;
