@@ -7,7 +7,8 @@ module hsm_out_merger
 #(
     parameter int NUM_LANES        = FULL_LANES,
     parameter int EVENT_FIFO_DEPTH = 16,
-    parameter int ORDER_DEPTH      = ORDER_FIFO_DEPTH
+    parameter int ORDER_DEPTH      = ORDER_FIFO_DEPTH,
+    parameter int FINISH_DEPTH     = 8
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -210,6 +211,7 @@ module hsm_out_merger
   logic                             order_pop;
   order_entry_t                     order_head;
   logic         [ORDER_COUNT_W-1:0] order_count;
+  order_entry_t                     load_entry;
   logic         [  NUM_SOURCES-1:0] head_sources;
 
   hsm_fifo_ram #(
@@ -228,7 +230,7 @@ module hsm_out_merger
   );
 
   assign order.ready  = rst_n && order_in_ready;
-  assign head_sources = {order_head.lanes[NUM_LANES-1:0], order_head.direct};
+  assign head_sources = {load_entry.lanes[NUM_LANES-1:0], load_entry.direct};
 
   // ==========================================================================
   // Event FIFOs, one per source
@@ -294,7 +296,11 @@ module hsm_out_merger
   logic   [NUM_SOURCES-1:0] drain_select;
   logic   [NUM_SOURCES-1:0] pending_after;
   logic                     entry_finish;
+  logic                     entry_free;
   logic                     entry_load;
+  logic                     gate_empty;
+  logic                     finish_room;
+  logic                     finish_idle;
 
   logic                     take;
   event_t                   take_evt;
@@ -325,8 +331,21 @@ module hsm_out_merger
   // entry cannot stall the drain.
   assign entry_finish  = entry_valid &&
       ((take && take_last && (pending_after == '0)) || (entry_pending == '0));
-  assign entry_load = order_out_valid && (!entry_valid || entry_finish);
-  assign order_pop = entry_load;
+  assign entry_free = (!entry_valid || entry_finish) && finish_room;
+
+  hsm_out_merger_gate u_gate (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .gate      (mirror.gate),
+      .taken_seq (mirror.taken_seq),
+      .head_valid(order_out_valid),
+      .head      (order_head),
+      .head_pop  (order_pop),
+      .entry_free(entry_free),
+      .entry_load(entry_load),
+      .entry     (load_entry),
+      .empty     (gate_empty)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -346,8 +365,8 @@ module hsm_out_merger
 
   always_ff @(posedge clk) begin
     if (entry_load) begin
-      entry_seq  <= order_head.seq;
-      entry_late <= order_head.late;
+      entry_seq  <= load_entry.seq;
+      entry_late <= load_entry.late;
     end
   end
 
@@ -717,9 +736,9 @@ module hsm_out_merger
     end
   end
 
-  assign merger_empty = (order_count == '0) && !entry_valid && sources_empty &&
+  assign merger_empty = (order_count == '0) && gate_empty && !entry_valid && sources_empty &&
       (report_queue_count == '0) && (md_queue_count == '0) &&
-      (report_out_count == '0) && (md_out_count == '0);
+      (report_out_count == '0) && (md_out_count == '0) && finish_idle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -729,7 +748,38 @@ module hsm_out_merger
     end
   end
 
-  assign mirror.finished_valid = 1'b0;
-  assign mirror.finished_seq   = '0;
+  // ==========================================================================
+  // Finished messages
+  // ==========================================================================
+
+  // A fill item gives two report beats, every other item one
+  logic [2:0] report_beats_first;
+  logic [2:0] report_beats_second;
+  logic [2:0] report_beats;
+  logic [1:0] md_beats;
+
+  assign report_beats_first  = (report_in_first.kind == EVT_FILL) ? 3'd2 : 3'd1;
+  assign report_beats_second = (report_in_second.kind == EVT_FILL) ? 3'd2 : 3'd1;
+  assign report_beats        = (report_push_first ? report_beats_first : 3'd0) +
+      (report_push_second ? report_beats_second : 3'd0);
+  assign md_beats            = {1'b0, md_push_first} + {1'b0, md_push_second};
+
+  hsm_out_merger_finish #(
+      .DEPTH(FINISH_DEPTH)
+  ) u_finish (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .entry_load    (entry_load),
+      .entry_finish  (entry_finish),
+      .entry_seq     (entry_seq),
+      .report_beats  (report_beats),
+      .md_beats      (md_beats),
+      .report_taken  (report_handshake),
+      .md_taken      (md_handshake),
+      .room          (finish_room),
+      .idle          (finish_idle),
+      .finished_valid(mirror.finished_valid),
+      .finished_seq  (mirror.finished_seq)
+  );
 
 endmodule

@@ -28,11 +28,16 @@ module hsm_out_merger_chk
     input event_t                     take_evt,
     input logic                       take_second,
     input event_t                     next_evt,
-    input logic                       head_pop     [NUM_LANES+1],
-    input logic                       second_pop   [NUM_LANES+1],
-    input logic                       source_push  [NUM_LANES+1],
-    input event_t                     source_in    [NUM_LANES+1],
-    input logic         [  SEQ_W-1:0] entry_seq
+    input logic                       head_pop      [NUM_LANES+1],
+    input logic                       second_pop    [NUM_LANES+1],
+    input logic                       source_push   [NUM_LANES+1],
+    input event_t                     source_in     [NUM_LANES+1],
+    input logic         [  SEQ_W-1:0] entry_seq,
+    input logic                       gate,
+    input logic         [  SEQ_W-1:0] taken_seq,
+    input logic                       finished_valid,
+    input logic         [  SEQ_W-1:0] finished_seq,
+    input logic                       finish_idle
 );
 
   localparam int NUM_SOURCES = NUM_LANES + 1;
@@ -402,9 +407,90 @@ module hsm_out_merger_chk
 
   a_known_controls :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {report_ready, md_ready, entry_load, take, take_second}
+      {report_ready, md_ready, entry_load, take, take_second, finished_valid}
   ))
   else $error("merger handshake unknown");
+
+  // ==========================================================================
+  // Record-taken gate
+  // ==========================================================================
+
+  // The mirror raises the gate only while the engine is stopped and empty,
+  // and taken_seq never falls while it is set
+  a_gate_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_load && gate |-> order_head.seq < taken_seq)
+  else $error("entry loaded before mirror out took its record");
+
+  a_gate_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) take && gate |-> entry_seq < taken_seq)
+  else $error("message drained before mirror out took its record");
+
+  a_taken_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) gate && $past(
+      gate
+  ) && !$past(
+      seq_base_load
+  ) && !$past(
+      seq_base_load, 2
+  ) |-> taken_seq >= $past(
+      taken_seq
+  ))
+  else $error("taken sequence number fell while the gate was set");
+
+  // ==========================================================================
+  // Finished strobes
+  // ==========================================================================
+
+  // Entries finish in load order. A strobe must name the oldest finished
+  // entry not yet reported, and none of its beats may still be due at the
+  // ports.
+  logic [SEQ_W-1:0] finish_expect       [$];
+  logic             finish_in_order;
+  logic             finish_after_beats;
+  logic             finish_all_reported;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finish_expect.delete();
+      finish_in_order     <= 1'b1;
+      finish_after_beats  <= 1'b1;
+      finish_all_reported <= 1'b1;
+    end else begin
+      finish_in_order <= !finished_valid ||
+          ((finish_expect.size() != 0) && (finish_expect[0] == finished_seq));
+      finish_after_beats <= !finished_valid ||
+          (((report_expect.size() == 0) || (report_expect[0].seq > finished_seq)) &&
+           ((md_expect.size() == 0) || (md_expect[0].seq > finished_seq)));
+      finish_all_reported <= !finish_idle || (finish_expect.size() == (finished_valid ? 1 : 0));
+      if (finished_valid && (finish_expect.size() != 0)) begin
+        void'(finish_expect.pop_front());
+      end
+      if (entry_finish) begin
+        finish_expect.push_back(entry_seq);
+      end
+    end
+  end
+
+  a_finish_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) finish_in_order)
+  else $error("finished strobe out of order, repeated or for an unfinished entry");
+
+  a_finish_after_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) finish_after_beats)
+  else $error("finished strobe while a beat of the message is still due");
+
+  a_finish_all_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) finish_all_reported)
+  else $error("merger finish logic idle with a strobe still owed");
+
+  a_finish_single :
+  assert property (@(posedge clk) disable iff (!rst_n) finished_valid && $past(
+      finished_valid
+  ) |-> finished_seq != $past(
+      finished_seq
+  ))
+  else $error("finished strobe repeated");
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

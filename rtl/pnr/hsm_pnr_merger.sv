@@ -38,6 +38,12 @@ module hsm_pnr_merger
     input  logic              md_tready,
     output logic              md_tlast,
 
+    // Record-taken gate and finished messages
+    input  logic             mirror_gate,
+    input  logic [SEQ_W-1:0] mirror_taken_seq,
+    output logic             mirror_finished_valid,
+    output logic [SEQ_W-1:0] mirror_finished_seq,
+
     // Settings and status
     input  logic cfg_run,
     input  logic cfg_seq_base_load,
@@ -96,10 +102,12 @@ module hsm_pnr_merger
   assign stat_fill          = stat.fill;
   assign stat_md_update     = stat.md_update;
 
-  // Mirror off
-  hsm_mirror_if mirror_off ();
-  assign mirror_off.gate      = 1'b0;
-  assign mirror_off.taken_seq = '0;
+  // Record-taken gate and finished messages
+  hsm_mirror_if mirror ();
+  assign mirror.gate           = mirror_gate;
+  assign mirror.taken_seq      = mirror_taken_seq;
+  assign mirror_finished_valid = mirror.finished_valid;
+  assign mirror_finished_seq   = mirror.finished_seq;
 
   hsm_out_merger #(
       .NUM_LANES       (NUM_LANES),
@@ -112,7 +120,7 @@ module hsm_pnr_merger
       .lanes (lanes),
       .report(report),
       .md    (md),
-      .mirror(mirror_off),
+      .mirror(mirror),
       .cfg   (cfg),
       .stat  (stat)
   );

@@ -8,6 +8,7 @@ module hsm_out_merger_formal
     parameter int NUM_LANES        = FULL_LANES,
     parameter int EVENT_FIFO_DEPTH = 2,
     parameter int ORDER_DEPTH      = 2,
+    parameter int FINISH_DEPTH     = 2,
     parameter int NUM_SOURCES      = NUM_LANES + 1,
     parameter bit CHECK_ORDER      = 1'b1,
     parameter bit CHECK_TYPES      = 1'b1,
@@ -52,7 +53,8 @@ module hsm_out_merger_formal
   hsm_out_merger #(
       .NUM_LANES       (NUM_LANES),
       .EVENT_FIFO_DEPTH(EVENT_FIFO_DEPTH),
-      .ORDER_DEPTH     (ORDER_DEPTH)
+      .ORDER_DEPTH     (ORDER_DEPTH),
+      .FINISH_DEPTH    (FINISH_DEPTH)
   ) u_merger (
       .clk   (clk),
       .rst_n (rst_n),

@@ -9,7 +9,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top hsm_out_merger_formal -G CHECK_TYPES=0 -G CHECK_PROGRESS=0 hsm_pkg.sv hsm_order_if.sv hsm_event_if.sv hsm_axis_if.sv hsm_cfg_if.sv hsm_stat_if.sv hsm_ram_1r1w.sv hsm_fifo_flop.sv hsm_fifo_ram.sv hsm_clock_gate.sv hsm_count64.sv hsm_out_merger_fifo.sv hsm_out_merger.sv hsm_out_merger_formal.sv
+read_slang --top hsm_out_merger_formal -G CHECK_TYPES=0 -G CHECK_PROGRESS=0 hsm_pkg.sv hsm_order_if.sv hsm_event_if.sv hsm_axis_if.sv hsm_cfg_if.sv hsm_stat_if.sv hsm_mirror_if.sv hsm_ram_1r1w.sv hsm_fifo_flop.sv hsm_fifo_ram.sv hsm_clock_gate.sv hsm_count64.sv hsm_out_merger_fifo.sv hsm_out_merger_gate.sv hsm_out_merger_finish.sv hsm_out_merger.sv hsm_out_merger_formal.sv
 prep -top hsm_out_merger_formal
 # The channel counters and the order FIFO pointers take the engine clock in
 # place of their gated clocks, because the engines take one clock. Every
@@ -20,6 +20,10 @@ connect -set u_merger.u_report_count.count_clk clk
 connect -set u_merger.u_md_count.count_clk clk
 connect -set u_merger.u_order_fifo.control_clk clk
 opt_clean
+# The finish queue room is left free. It only holds back entry loads, so a
+# free room flag covers every stall the finish queue can give, and the
+# drain order proved here holds for all of them.
+cutpoint w:u_merger.finish_room
 # Split words into bits so that the bits no property reads are removed
 memory_map
 opt -fast
@@ -34,11 +38,14 @@ rtl/if/hsm_event_if.sv
 rtl/if/hsm_axis_if.sv
 rtl/if/hsm_cfg_if.sv
 rtl/if/hsm_stat_if.sv
+rtl/if/hsm_mirror_if.sv
 rtl/lib/hsm_ram_1r1w.sv
 rtl/lib/hsm_fifo_flop.sv
 rtl/lib/hsm_fifo_ram.sv
 rtl/lib/hsm_clock_gate.sv
 rtl/lib/hsm_count64.sv
 rtl/merger/hsm_out_merger_fifo.sv
+rtl/merger/hsm_out_merger_gate.sv
+rtl/merger/hsm_out_merger_finish.sv
 rtl/merger/hsm_out_merger.sv
 dv/formal/merger/hsm_out_merger_formal.sv

@@ -26,10 +26,12 @@ module tb_merger;
   hsm_cfg_if cfg_if ();
   hsm_stat_if stat_if ();
 
-  // Mirror off
-  hsm_mirror_if mirror_off ();
-  assign mirror_off.gate      = 1'b0;
-  assign mirror_off.taken_seq = '0;
+  // Record-taken gate, open unless the test closes it
+  hsm_mirror_if mirror_if ();
+  logic             gate_on = 1'b0;
+  logic [SEQ_W-1:0] taken_seq = '0;
+  assign mirror_if.gate      = gate_on;
+  assign mirror_if.taken_seq = taken_seq;
 
   hsm_out_merger #(
       .NUM_LANES(NUM_LANES)
@@ -41,7 +43,7 @@ module tb_merger;
       .lanes (lane_if),
       .report(report_if),
       .md    (md_if),
-      .mirror(mirror_off),
+      .mirror(mirror_if),
       .cfg   (cfg_if),
       .stat  (stat_if)
   );
@@ -53,34 +55,41 @@ module tb_merger;
   // Reference, generator and test settings
   // ==========================================================================
 
-  merger_reference reference = new();
-  merger_stimulus  stimulus = new(reference);
+  merger_reference             reference = new();
+  merger_stimulus              stimulus = new(reference);
 
   // Rates in percent, changed by the test phases
-  int              order_rate = 80;
-  int              source_rate               [NUM_SOURCES];
-  int              report_ready_rate = 100;
-  int              md_ready_rate = 100;
-  logic            source_hold               [NUM_SOURCES];
-  logic            order_hold = 1'b0;
-  logic            drop = 1'b0;
+  int                          order_rate = 80;
+  int                          source_rate               [NUM_SOURCES];
+  int                          report_ready_rate = 100;
+  int                          md_ready_rate = 100;
+  logic                        source_hold               [NUM_SOURCES];
+  logic                        order_hold = 1'b0;
+  logic                        drop = 1'b0;
+
+  // Records not yet taken, and finished strobes due, in sequence order
+  logic            [SEQ_W-1:0] records                   [          $];
+  logic            [SEQ_W-1:0] finish_due                [          $];
+  int                          taken_rate = 50;
+  logic                        records_hold = 1'b0;
+  int                          finished_seen;
 
   // Counts since the last reset release
-  int              reports_seen;
-  int              updates_seen;
-  int              rejects_seen;
-  int              fills_seen;
-  int              implied_reports_seen;
-  int              implied_trades_seen;
-  int              tops_seen;
-  int              md_first_cycle;
-  int              md_last_cycle;
-  int              stat_reports;
-  int              stat_updates;
-  int              stat_rejects;
-  int              stat_fills;
-  int              reject_reason_errors;
-  int              errors = 0;
+  int                          reports_seen;
+  int                          updates_seen;
+  int                          rejects_seen;
+  int                          fills_seen;
+  int                          implied_reports_seen;
+  int                          implied_trades_seen;
+  int                          tops_seen;
+  int                          md_first_cycle;
+  int                          md_last_cycle;
+  int                          stat_reports;
+  int                          stat_updates;
+  int                          stat_rejects;
+  int                          stat_fills;
+  int                          reject_reason_errors;
+  int                          errors = 0;
 
   // ==========================================================================
   // Drivers
@@ -218,6 +227,54 @@ module tb_merger;
     end
   end
 
+  // Mirror out takes records in order at a random rate. A beat may leave
+  // only once its record was taken, and a message finishes in order once
+  // none of its beats is still due.
+  always @(posedge clk) begin
+    exec_report_t report_beat;
+    md_update_t   md_beat;
+    if (!rst_n) begin
+      taken_seq <= '0;
+      records.delete();
+      finish_due.delete();
+    end else begin
+      if (order_if.valid && order_if.ready) begin
+        records.push_back(order_if.entry.seq);
+        finish_due.push_back(order_if.entry.seq);
+      end
+      if (!records_hold && (records.size() != 0) && ($urandom_range(99) < taken_rate)) begin
+        taken_seq <= records.pop_front() + 1'b1;
+      end
+      report_beat = report_if.tdata;
+      md_beat     = md_if.tdata;
+      if (gate_on && report_if.tvalid && report_if.tready && (report_beat.global_seq >= taken_seq)) begin
+        errors++;
+        $display("MISMATCH report of %0d sent before its record was taken", report_beat.global_seq);
+      end
+      if (gate_on && md_if.tvalid && md_if.tready && (md_beat.global_seq >= taken_seq)) begin
+        errors++;
+        $display("MISMATCH update of %0d sent before its record was taken", md_beat.global_seq);
+      end
+      if (mirror_if.finished_valid) begin
+        finished_seen++;
+        if ((finish_due.size() == 0) || (finish_due[0] != mirror_if.finished_seq)) begin
+          errors++;
+          $display("MISMATCH finished %0d out of order at cycle %0d", mirror_if.finished_seq,
+                   cycle);
+        end else begin
+          void'(finish_due.pop_front());
+        end
+        if (((reference.reports.size() != 0) &&
+             (reference.reports[0].global_seq <= mirror_if.finished_seq)) ||
+            ((reference.updates.size() != 0) &&
+             (reference.updates[0].global_seq <= mirror_if.finished_seq))) begin
+          errors++;
+          $display("MISMATCH finished %0d with a beat still due", mirror_if.finished_seq);
+        end
+      end
+    end
+  end
+
   // The reject reason strobe must carry the reason of the reject just sent
   logic [REASON_W-1:0] last_reject_reason;
   always @(posedge clk) begin
@@ -248,6 +305,7 @@ module tb_merger;
     stat_rejects         = 0;
     stat_fills           = 0;
     reject_reason_errors = 0;
+    finished_seen        = 0;
   endtask
 
   task automatic set_all_rates(int rate);
@@ -314,7 +372,11 @@ module tb_merger;
 
   task automatic run_random(int count, int max_events);
     for (int i = 0; i < count; i++) begin
-      if ((i % 200) == 0) random_rates();
+      if ((i % 200) == 0) begin
+        random_rates();
+        taken_rate = 5 + $urandom_range(95);
+      end
+      if (gate_on && ((i % 500) == 250)) hold_records();
       stimulus.add_random_message(max_events);
       while (stimulus.order_queue.size() > 64) @(negedge clk);
     end
@@ -538,6 +600,21 @@ module tb_merger;
       errors++;
       $display("MISMATCH merger not idle after draining");
     end
+    if (finish_due.size() != 0) begin
+      errors++;
+      $display("MISMATCH %0d finished strobes missing", finish_due.size());
+    end
+  endtask
+
+  // Records held back for a while: the drain must wait for them
+  task automatic hold_records();
+    records_hold = 1'b1;
+    repeat (150 + $urandom_range(150)) @(negedge clk);
+    if ((records.size() != 0) && (reference.reports.size() + reference.updates.size() == 0)) begin
+      errors++;
+      $display("MISMATCH every beat sent with %0d records held", records.size());
+    end
+    records_hold = 1'b0;
   endtask
 
   // ==========================================================================
@@ -551,6 +628,7 @@ module tb_merger;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("MESSAGES=%d", messages)) messages = 2000;
     stimulus.implied = $test$plusargs("IMPLIED");
+    gate_on = $test$plusargs("GATE");
 
     for (int s = 0; s < NUM_SOURCES; s++) begin
       source_rate[s] = 100;
@@ -601,6 +679,8 @@ module tb_merger;
              stimulus.messages_made, reports_seen, updates_seen, cycle);
     $display("%0d implied fill reports, %0d implied trades and %0d implied top updates in it",
              implied_reports_seen, implied_trades_seen, tops_seen);
+    $display("%0d finished strobes in it, record-taken gate %s", finished_seen,
+             gate_on ? "closed" : "open");
     errors += reference.errors;
     if (errors == 0) begin
       $display("TEST PASSED");
