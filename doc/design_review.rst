@@ -250,3 +250,114 @@ run that covers it.
      - low
      - The specification names both sources of implied crosses.
      - ``top_implied_review_i5``
+
+Review of the Hot-Standby Mirror
+================================
+
+The plan of the hot-standby mirror was reviewed before its design work,
+with only the requirements, the plan and the engine's interface and
+register specifications at hand. Rows M7 and M8 were found later by the
+model of the pair. The following table gives each finding, its severity,
+the fix in the design, and the test or run that covers it.
+
+.. list-table:: Findings on the hot-standby mirror
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - At INTERVAL 2 and full rate, two or three intervals are on the link
+       ahead of their digests when the primary is reset. The standby holds
+       its own digest of interval k with no partner, closes k + 1, and its
+       merger waits, so STATUS.IDLE never sets and the failover write is
+       refused. The same wait behind a backpressured primary can stall the
+       standby's pipeline behind the digests it needs.
+     - high
+     - The own-digest queue holds the primary's boundary-queue depth plus
+       two (6), so the standby's merger never waits on a compare. A write
+       out of STANDBY is taken once CTRL.RUN is low and no record is in
+       flight, without STATUS.IDLE, and drops the own digests that have no
+       partner, counted in CNT_MIR_DROPPED.
+     - ``pair_primary_reset`` (primary reset at every phase of an interval
+       at INTERVAL 2, then failover), ``make model``
+   * - M2
+     - Records entered the standby after its sequencer, so its sessions
+       never changed. A session killed on the primary, or one whose bucket
+       was empty, was accepted by the standby after failover, which undid a
+       risk kill.
+     - high
+     - On a standby every record passes, update-only, through its port's
+       session stage, so throttle state, killed flag and watermark change
+       as on the primary. The release frontier takes the largest record
+       key.
+     - ``pair_failover_sessions`` (killed and throttled sessions, late
+       arrivals)
+   * - M3
+     - Mirror out held not ready for 200 cycles. The primary publishes
+       acknowledgements and fills of records still in its mirror queue and
+       is reset. After failover those sequence numbers go to other
+       messages, and clients hold fills that the new book lacks.
+     - high
+     - The primary's merger drains a message only after its record has
+       been taken on mirror out. Failover waits until mirror in has gone
+       idle before the standby is stopped.
+     - ``pair_out_backpressure_reset`` (mirror-out backpressure, primary
+       reset at any beat), the merger's assertion ``a_gate_drain``
+   * - M4
+     - A QUIET standby with the primary's report port held for 4,000
+       cycles consumed and discarded reports of 256 messages that the
+       primary never published, so after failover nobody could publish
+       them.
+     - high
+     - The primary drives its published beat counts per channel as a level
+       sideband. A QUIET standby consumes only beats below those counts and
+       holds the rest, which leave on its ports after failover with the
+       same channel sequence numbers.
+     - ``pair_failover_quiet`` (primary outputs backpressured, QUIET set)
+   * - M5
+     - The standby's journal gets SLVERR, so it stops taking mirror in. The
+       primary's mirror queue and port queues fill, and a detach that needs
+       STATUS.IDLE is never taken. A failed standby stops the venue.
+     - high
+     - A write of OFF to a PRIMARY is taken at any time and acts between two
+       releases. Releases and the merger stop waiting for mirror out, the
+       boundary queue and held digest are cleared, and mirror out keeps
+       only the beat it shows.
+     - ``pair_detach_stuck`` (detach with mirror in held not ready
+       indefinitely, traffic continuing on the primary)
+   * - M6
+     - A MIRROR_IDLE of 1 at full rate closes an interval after every
+       record, which needs 1.5 link beats a cycle against 1 and limits the
+       primary to 200 M messages/s.
+     - low
+     - A MIRROR_IDLE below 3 is refused with PSLVERR.
+     - ``top_mirror_refused_writes`` (refused writes), ``pair_link_rate``
+       (link rate at INTERVAL 2 and MIRROR_IDLE 3)
+   * - M7
+     - Found by the model of the pair. ``taken_seq`` counted only records
+       taken on mirror out, and a standby sends none, so it stayed at
+       SEQ_BASE. A standby that failed over to PRIMARY closed its merger's
+       record-taken gate at SEQ_BASE and deadlocked, and the beats it held
+       for the old primary were never published.
+     - high
+     - ``taken_seq`` also steps with every record released on a standby,
+       so the gate of a new primary opens at the right number.
+     - ``make model`` (pair model), ``pair_failover_quiet``
+   * - M8
+     - Found by the model of the pair. The digest unit held a beat in a
+       register past the point where the merger reports the message
+       finished, so an interval could close without that beat and the
+       digests of the two engines mismatched.
+     - medium
+     - No register between the merger's outputs and the tap, so a beat
+       counts in its interval when it leaves the merger.
+     - ``make model`` (pair model), ``digest_primary_1``,
+       ``digest_standby``, ``digest_quiet``
+
+The review found sound the link rate at INTERVAL 2 (0.75 beats a cycle),
+the depth of the CRC logic, the latency with the mirror on, and the
+activity with heartbeats only.

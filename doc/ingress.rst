@@ -26,6 +26,12 @@ kill marks its target session killed in port order, and a KILL_SESSION
 request from the register block is injected into the queue as a kill message
 of the port's own.
 
+On a hot-standby engine (MIRROR_CTRL.MODE STANDBY) the port takes no beat.
+Each record that the standby releases from mirror in passes instead,
+update-only, through the session stage of the port that took it on the
+primary, so that watermark, token state and killed flags follow the
+primary's (section 8).
+
 The session table holds 256 sessions (``port`` × 256 to ``port`` × 256 +
 255). Its flags are flops. The rest of each entry is split over two RAMs,
 which software reaches together through the session table window of the
@@ -65,6 +71,8 @@ The following table lists the ports of the unit.
    ``cfg``            ingress        ``port_enable``, ``max_quantity``,
                                      ``kill_req``, ``kill_session``
    ``session_table``  unit           Table window, 8-bit address, 131 bits
+   ``mirror``         ingress        ``standby``, standby record strobe,
+                                     port and entry, ``failover``
    ``kill_ack``       output         KILL_SESSION request injected
    ``idle``           output         FIFO empty and no beat in the pipeline
    ================== ============== =========================================
@@ -137,7 +145,8 @@ TREADY is high when all of the following hold:
   cycle out of reset,
 * the FIFO holds fewer than 253 entries,
 * no table request has waited its limit (section 6.2),
-* no KILL_SESSION request is injected in this cycle (section 5.2).
+* no KILL_SESSION request is injected in this cycle (section 5.2),
+* the standby hold is clear (section 8.1).
 
 The threshold of 253 leaves room for the three messages that can be in the
 pipeline. The port therefore holds up to 256 messages. TREADY is low in the
@@ -337,7 +346,8 @@ TREADY low in that cycle:
 * ``kill_ack`` is low (the request of the last injection is still shown in
   its acknowledge cycle),
 * no table request has waited its limit,
-* the FIFO holds fewer than 253 entries.
+* the FIFO holds fewer than 253 entries,
+* the standby hold is clear.
 
 The port enable is not among them, so a disabled port injects too.
 ``kill_ack`` is high for the one cycle after the injection. With FIFO room,
@@ -417,7 +427,9 @@ When the enable rises, ``port.frontier_ts`` is taken in that cycle and sent
 down the pipeline like a heartbeat that is always valid when it is not
 below the watermark. The watermark is raised to it if it is higher, in
 order with the beats ahead of it. On an empty port the raised watermark is
-seen on the watermark output 4 cycles after the enable rises.
+seen on the watermark output 4 cycles after the enable rises. When a
+standby record holds the beat slot in the cycle of the rise, the raise
+waits one cycle.
 
 The watermark output (``port.watermark``) follows the internal watermark
 one cycle late while the FIFO is empty, and holds its value while the FIFO
@@ -427,8 +439,84 @@ the FIFO between its write and its appearance at the head. While the FIFO
 holds entries the head covers the port, and the output catches up in the
 cycle after the FIFO empties.
 
-``idle`` is high when the decode, check and push stages are empty and the
-FIFO is empty.
+``idle`` is high when the decode, check and push stages are empty, the
+FIFO is empty, and no standby record or failover raise waits for the beat
+slot.
+
+Standby and Session Replay
+==========================
+
+Standby hold
+------------
+
+While ``mirror.standby`` is high TREADY is low, and no KILL_SESSION request
+is injected. A registered hold keeps both off for one more cycle after
+standby ends and until the failover raise has used its beat slot, so no
+beat passes the raise. The register block refuses a KILL_SESSION write
+while MODE is STANDBY, because the injected kill would exist only on the
+standby. Table window accesses are served as usual.
+
+Record replay
+-------------
+
+The mirror unit pulses ``mirror.replay_valid`` in the cycle in which a
+standby record is taken by the journal and the router, with the record's
+port and its ``port_entry_t`` (``key_ts``, ``injected``, firm fields and the
+journaled message). Records come at most every second cycle. The unit of
+that port registers the record and sends it down its own pipeline in the
+next cycle, in the beat slot that a beat would use. The record never enters
+the FIFO and moves no counter strobe. The following table gives what it
+changes.
+
+.. table:: Replay of one standby record
+
+   ================ ===========================================================
+   State            Update
+   ================ ===========================================================
+   Watermark        ``max(watermark, key_ts)``, in the check stage
+   Token state      For a record that is not injected, has verdict RSN_NONE
+                    and is of a configured session of this port with
+                    ``interval`` not 0: ``tat = max(tat, t) + 16 ×
+                    interval`` with ``t = key_ts``. The bucket is not
+                    checked, because the primary already took the token.
+                    Any other record leaves ``tat`` alone
+   Killed flag      A kill with verdict RSN_NONE, in-band (control, action
+                    2) or injected, whose target is on this port marks its
+                    target killed through the kill path of section 5.1
+   Anything else    Unchanged. A rejected or injected record reads no RAM
+   ================ ===========================================================
+
+A record that took a token was accepted on the primary with a valid
+timestamp, so its ``key_ts`` equals its message timestamp, and the update
+is exactly the one the primary's throttle made. The record reads the
+session entry and token state once and writes the token state once, through
+the same table arbitration, forwarding and write-back as a beat, so a table
+window access and the records of one session keep their port order. A
+record whose verdict is THROTTLED or any earlier reject took no token on the
+primary and changes nothing here.
+
+Failover raise
+--------------
+
+``mirror.failover`` pulses in the cycle in which a failover write is taken.
+The port then sends the release frontier down the pipeline as a raise,
+``watermark = max(watermark, frontier_ts)``, once a record still waiting for
+the slot has passed. The standby hold ends the cycle after the raise has
+taken the slot.
+
+Limits
+------
+
+The replay repeats the record stream, not the port's input. Two
+consequences follow:
+
+* Heartbeats and enable raises on the primary after a port's last record
+  are not records. After failover the standby's watermark is therefore
+  covered only up to the frontier, and a message timestamped between the
+  frontier and the primary's last watermark can still be accepted.
+* A primary's table write of a kill's target in the kill's write-back
+  cycle cancels the kill mark there (section 5.1). The record still shows
+  an accepted kill, so the standby marks the target killed.
 
 Reset
 =====
@@ -518,7 +606,23 @@ counts (one entry RAM read per configured message, one token RAM write per
 token taken or table write). Concurrent assertions in ``hsm_ingress_chk``
 cover the handshake, watermark monotonicity, ``key_ts`` order at FIFO
 entry, the invariants of an accepted message and of an injected kill, the
-RAM owner, the table handshake and the kill handshake.
+RAM owner, the table handshake and the kill handshake. For the standby
+they hold TREADY low and no KILL_SESSION request in standby, records only
+in standby and never in consecutive cycles, no beat or kill in a record's
+slot, no FIFO write or counter strobe for a record, the watermark at or
+above a record's key, and a failover raise within two cycles of the pulse
+with the watermark at or above the frontier after it.
+
+In the replay tests the port is a standby after the tables are loaded. A
+copy of the reference model plays the primary: it takes generated messages
+and KILL_SESSION requests and hands its queued entries to the port as
+records, mixed with records of other ports, among them accepted and
+injected kills of this port's sessions. The run fails unless injected kills
+and records ordered by the watermark occur. After the last record every
+session entry and flag is read back through the window and compared, with
+the watermark, against the primary's model. The failover then raises the
+watermark to a frontier, and traffic continues on the port against the
+model.
 
 A second testbench (``tb_throttle``) drives the throttle alone, one
 message, table write or table read per cycle over three sessions, three in
@@ -530,59 +634,77 @@ just below a boundary of the low word, so that carries into the upper word
 meet every compare of the loop. Near the first boundary the timestamps fall
 back below it again and again, which the rule allows, and near the top of
 the range states and timestamps wrap to zero. It fails if no token is
-taken or refused, no carry occurs or no table read is checked.
+taken or refused, no carry occurs or no table read is checked. With
+``+force`` a share of the takes are forced, as a standby record's take is,
+and the run fails unless one of them overdraws the bucket.
 
 The following table lists the tests. All of them passed in this release.
 
 .. table:: Ingress unit tests
 
-   ============================= ==== ============================================
-   Test                          Seed Stimulus
-   ============================= ==== ============================================
-   ingress_random_1              1    Mixed traffic, every verdict required
-   ingress_random_2              2    Mixed traffic, every verdict required
-   ingress_random_wrap32         11   Time of day crossing 2^32 ns
-   ingress_reset                 3    Five resets, port toggling, table traffic
-   ingress_reset_sparse          12   Eight resets under light traffic
-   ingress_enable                8    Frequent disable and re-enable
-   ingress_line_rate             4    One beat per cycle, exact future limit
-   ingress_line_rate_carry       9    Future limit past 2^64 ns
-   ingress_csr_race              5    Line rate with table requests
-   ingress_csr_heavy             10   Table requests in 30% of cycles
-   ingress_latency               6    Sparse beats, latency measured
-   ingress_fifo_full             13   Rare pops, FIFO full
-   ingress_heartbeats            7    Heartbeats only, no RAM access
-   ingress_throttle_edges        21   Timestamps one ns either side of the last
-                                      token; full bucket, jump past the depth,
-                                      last token, one ns short and a bucket
-                                      shallower than one token all required
-   ingress_throttle_burst        22   One session at line rate, every session
-                                      throttled
-   ingress_throttle_pair         23   Two sessions interleaved at line rate
-   ingress_throttle_rand_1       31   Random gaps, four sessions
-   ingress_throttle_rand_2       32   Short gaps, six sessions
-   ingress_throttle_rand_3       33   Long gaps, time of day near 2^64 ns
-   ingress_throttle_wrap32       34   One session at line rate, every session
-                                      throttled, time of day crossing 2^32 ns
-   ingress_throttle_wrap32_edges 35   As ingress_throttle_edges, time of day
-                                      crossing 2^32 ns
-   ingress_throttle_loop         61   ``tb_throttle``, 200,000 operations near
-                                      a random boundary of the low word
-   ingress_throttle_loop_top     62   ``tb_throttle``, near 2^64 ns, with wraps
-   ingress_throttle_loop_first   63   ``tb_throttle``, timestamps held below
-                                      2^32 ns
-   ingress_window_tat            24   Table writes of ``tat`` in 25% of cycles
-                                      at line rate
-   ingress_kill_inband           41   Frequent kills of busy sessions while
-                                      their orders wait in the FIFO; kills of
-                                      idle sessions, of another port and
-                                      without privilege required
-   ingress_kill_line_rate        42   Kills at line rate, two sessions
-   ingress_kill_window_race      51   Kills of one session at line rate against
-                                      table writes of it in 40% of cycles
-   ingress_apb_kill              43   KILL_SESSION under traffic and while the
-                                      port is disabled
-   ingress_apb_kill_burst        44   KILL_SESSION at line rate
-   ingress_apb_kill_reset        45   KILL_SESSION in the first cycle after each
-                                      of six resets
-   ============================= ==== ============================================
+   =============================== ==== ============================================
+   Test                            Seed Stimulus
+   =============================== ==== ============================================
+   ingress_random_1                1    Mixed traffic, every verdict required
+   ingress_random_2                2    Mixed traffic, every verdict required
+   ingress_random_wrap32           11   Time of day crossing 2^32 ns
+   ingress_reset                   3    Five resets, port toggling, table traffic
+   ingress_reset_sparse            12   Eight resets under light traffic
+   ingress_enable                  8    Frequent disable and re-enable
+   ingress_line_rate               4    One beat per cycle, exact future limit
+   ingress_line_rate_carry         9    Future limit past 2^64 ns
+   ingress_csr_race                5    Line rate with table requests
+   ingress_csr_heavy               10   Table requests in 30% of cycles
+   ingress_latency                 6    Sparse beats, latency measured
+   ingress_fifo_full               13   Rare pops, FIFO full
+   ingress_heartbeats              7    Heartbeats only, no RAM access
+   ingress_throttle_edges          21   Timestamps one ns either side of the last
+                                        token; full bucket, jump past the depth,
+                                        last token, one ns short and a bucket
+                                        shallower than one token all required
+   ingress_throttle_burst          22   One session at line rate, every session
+                                        throttled
+   ingress_throttle_pair           23   Two sessions interleaved at line rate
+   ingress_throttle_rand_1         31   Random gaps, four sessions
+   ingress_throttle_rand_2         32   Short gaps, six sessions
+   ingress_throttle_rand_3         33   Long gaps, time of day near 2^64 ns
+   ingress_throttle_wrap32         34   One session at line rate, every session
+                                        throttled, time of day crossing 2^32 ns
+   ingress_throttle_wrap32_edges   35   As ingress_throttle_edges, time of day
+                                        crossing 2^32 ns
+   ingress_throttle_loop           61   ``tb_throttle``, 200,000 operations near
+                                        a random boundary of the low word
+   ingress_throttle_loop_top       62   ``tb_throttle``, near 2^64 ns, with wraps
+   ingress_throttle_loop_first     63   ``tb_throttle``, timestamps held below
+                                        2^32 ns
+   ingress_throttle_loop_force     64   As ingress_throttle_loop, 15% of takes
+                                        forced
+   ingress_throttle_loop_force_top 65   As ingress_throttle_loop_top, 15% of
+                                        takes forced
+   ingress_window_tat              24   Table writes of ``tat`` in 25% of cycles
+                                        at line rate
+   ingress_kill_inband             41   Frequent kills of busy sessions while
+                                        their orders wait in the FIFO; kills of
+                                        idle sessions, of another port and
+                                        without privilege required
+   ingress_kill_line_rate          42   Kills at line rate, two sessions
+   ingress_kill_window_race        51   Kills of one session at line rate against
+                                        table writes of it in 40% of cycles
+   ingress_apb_kill                43   KILL_SESSION under traffic and while the
+                                        port is disabled
+   ingress_apb_kill_burst          44   KILL_SESSION at line rate
+   ingress_apb_kill_reset          45   KILL_SESSION in the first cycle after each
+                                        of six resets
+   ingress_replay_throttle         71   3,000 records, six throttled sessions,
+                                        injected kills, failover raise above the
+                                        watermark
+   ingress_replay_kill             72   3,000 records, frequent kills, injected
+                                        kills
+   ingress_replay_full_rate        73   4,000 records, one every second cycle,
+                                        20% of them for other ports, table
+                                        reads in 20% of cycles
+   ingress_replay_wrap32           74   As ingress_replay_throttle, time of day
+                                        crossing 2^32 ns
+   ingress_replay_own_writes       75   Table writes on the standby between
+                                        records, failover raise
+   =============================== ==== ============================================

@@ -17,7 +17,8 @@ instruments on up to four lanes in price-time priority, and publishes
 execution reports and market data. Everything after the sequencer is a
 function of the sequenced stream, the tables and the register settings, so
 the report, market-data and journal streams are bit-identical on every
-replay of the same stream.
+replay of the same stream. Two engines can run as a hot-standby pair joined
+by their mirror ports (section "Hot-Standby Mirror").
 
 The engine runs on one clock (``clk``, 600 MHz) with one synchronous,
 active-low reset (``rst_n``). The size is set by three parameters of
@@ -74,13 +75,29 @@ lists them.
    ``apb_p*``              ..    ..        APB4 completer: paddr 12, pprot 3, psel,
                                            penable, pwrite, pwdata 32, pstrb 4 in;
                                            pready, prdata 32, pslverr out
+   ``mir_out_tdata``       out   256       Mirror out, one record, boundary or
+                                           digest a beat
+   ``mir_out_tuser``       out   83        Beat kind and record sideband
+   ``mir_out_tvalid``      out   1
+   ``mir_out_tready``      in    1
+   ``mir_out_tlast``       out   1         Always 1
+   ``mir_out_published``   out   128       Beats published: [63:0] execution
+                                           reports, [127:64] market data
+   ``mir_in_tdata``        in    256       Mirror in, same format as mirror out
+   ``mir_in_tuser``        in    83
+   ``mir_in_tvalid``       in    1
+   ``mir_in_tready``       out   1
+   ``mir_in_tlast``        in    1         Ignored
+   ``mir_in_published``    in    128       The peer's ``mir_out_published``, with
+                                           any delay
    ======================= ===== ========= =========================================
 
 The streams follow AXI4-Stream and AXI4 handshake rules. A source holds its
 valid signal and data stable until the transfer. While its valid is low, an
 output keeps the data of its last transfer: ``rpt_tdata`` and ``rpt_tlast``,
-``md_tdata`` and ``md_tlast``, and the address and data fields of the
-journal AW and W channels. ``apb_prdata`` keeps the data of the last read
+``md_tdata`` and ``md_tlast``, ``mir_out_tdata``, ``mir_out_tuser`` and
+``mir_out_tlast``, and the address and data fields of the journal AW and W
+channels. ``apb_prdata`` keeps the data of the last read
 between reads. Before the first transfer after reset these outputs are
 undefined. An output channel closed by ACTIVITY with a beat waiting shows
 that beat with its valid low. ``tod`` must never decrease and is sampled every cycle.
@@ -345,7 +362,9 @@ session, it sets the killed flag as an in-band kill does, and it is never
 late. The port injects within a few cycles of the write, between two input
 beats, also while the port is disabled. Only one KILL_SESSION write may be
 pending. A second write before the port has injected the first completes
-with PSLVERR and no effect.
+with PSLVERR and no effect. A KILL_SESSION write while MIRROR_CTRL.MODE is
+STANDBY also completes with PSLVERR and no effect, because the injected
+kill would exist only on the standby.
 
 Port enable
 -----------
@@ -357,10 +376,10 @@ is enabled again, its watermark is raised to the timestamp of the release
 frontier (defined below) if that is higher.
 
 Each port queues up to 256 messages. ``in_tready`` is low while the queue
-is full, while the port is disabled, in the cycle its enable rises and
-during reset. It also drops for one cycle when a session-table access
-through the registers has waited three cycles for the table RAM. Otherwise
-a port accepts one beat per cycle.
+is full, while the port is disabled, in the cycle its enable rises, while
+MIRROR_CTRL.MODE is STANDBY and during reset. It also drops for one cycle
+when a session-table access through the registers has waited three cycles
+for the table RAM. Otherwise a port accepts one beat per cycle.
 
 Sequencing
 ==========
@@ -386,7 +405,9 @@ The oldest queued message W is released when either rule holds:
   queue.
 
 Nothing is released while CTRL.RUN is low, or while the journal or the
-router cannot take the message. Under load one message is released every two
+router cannot take the message. In PRIMARY a release also waits for room
+in the mirror queues, and in STANDBY the sequencer releases nothing
+(section "Hot-Standby Mirror"). Under load one message is released every two
 cycles.
 
 The release rule and the order of outputs were model-checked at two ports
@@ -400,7 +421,8 @@ Sequence numbers and late messages
 
 Each released message takes the next 64-bit sequence number. The counter
 is loaded from SEQ_BASE when SEQ_BASE_HI is written while the engine is
-stopped, and counts up by one per release.
+stopped, and counts up by one per release, or on a standby by one per
+record taken from mirror in.
 
 The release frontier is the largest key released so far. A released
 message whose key is below the frontier is late. A late message is
@@ -830,13 +852,199 @@ channel numbers its beats from 0 after reset, one per beat. The two
 channels are independent, so their relative timing is free. No output
 carries the time of day.
 
+Hot-Standby Mirror
+==================
+
+Two engines form a hot-standby pair when the mirror out of each is joined
+to the mirror in of the other, and ``mir_out_published`` of each to
+``mir_in_published`` of the other. MIRROR_CTRL.MODE gives each engine its
+role: OFF (0, the reset state), PRIMARY (1) or STANDBY (2). The primary
+sends every released message on mirror out, and the standby processes
+those records in place of its own ingress and compares digests of its
+outputs with the primary's. This section gives what is seen at the ports
+and registers. Intervals, digests, the compare, link errors, failover and
+the budgets are specified in the Hongshui-ME Hot-Standby Mirror
+specification.
+
+Link ports
+----------
+
+Both mirror ports follow AXI4-Stream with a 256-bit TDATA and an 83-bit
+TUSER. Every transfer is one beat, ``mir_out_tlast`` is always 1 and
+``mir_in_tlast`` is ignored. The following table gives what each mode does
+at the ports.
+
+.. table:: Modes at the ports
+
+   ===================== ======================= ======================= ==========================
+   Ports                 OFF                     PRIMARY                 STANDBY
+   ===================== ======================= ======================= ==========================
+   ``in_tready``         as without the mirror   as without the mirror   low
+   ``mir_out``           ``tvalid`` low, except  records, boundaries     ``tvalid`` low
+                         the beat kept by a      and digests
+                         detach
+   ``mir_in_tready``     high, every beat is     high, every beat is     high while CTRL.RUN is
+                         discarded               discarded               high and the mirror-in
+                                                                         queue has room. After
+                                                                         LINK_ERROR high, every
+                                                                         beat is discarded
+   ``rpt_*``, ``md_*``   as without the mirror   a message's beats wait  as without the mirror
+                                                 until its record has    with QUIET clear.
+                                                 been taken on           ``tvalid`` low with QUIET
+                                                 ``mir_out``             set
+   ``mir_out_published`` counts                  counts                  counts
+   ``mir_in_published``  ignored                 ignored                 QUIET gate
+   ===================== ======================= ======================= ==========================
+
+Every discarded beat is counted in CNT_MIR_DISCARDED. A standby takes
+beats into a two-entry mirror-in queue and decodes them from its head. A
+RECORD beat leaves the queue when the in-flight register is free, a
+BOUNDARY beat when the boundary queue has room, also while the record
+before it is still in flight, and a DIGEST beat when the received-digest
+queue has room. A standby releases the records from mirror in to its
+journal and router, in arrival order and at most one every two cycles,
+with the sequence numbers that follow its own SEQ_BASE. Beats still in the
+mirror-in queue at failover are discarded.
+Its journal records are then the TDATA of the RECORD beats, and its
+reports and market data equal the primary's beat for beat.
+
+Beat format
+-----------
+
+TUSER names the kind of a beat and carries the sideband of a record. The
+following table gives its fields.
+
+.. table:: TUSER fields
+
+   ============ ======== ===== ==================================================
+   Field        Bits     Width Meaning
+   ============ ======== ===== ==================================================
+   kind         1:0      2     0 unknown, 1 RECORD, 2 BOUNDARY, 3 DIGEST
+   port         5:2      4     Record: port that took the message
+   firm         17:6     12    Record: firm of the session
+   priv_firm    18       1     Record: the session holds the firm privilege
+   key_ts       82:19    64    Record: ordering timestamp
+   ============ ======== ===== ==================================================
+
+The fields above ``kind`` are zero in BOUNDARY and DIGEST beats and are
+ignored in them on mirror in. A RECORD beat carries in TDATA the journal
+record of one released message, in the layout of the Message Format
+section, with ``verdict``, ``late`` and ``injected`` as the journal writes
+them. An injected kill carries the port of its target session and the port
+watermark at injection as ``key_ts``. The sequence number of a record is
+not on the link.
+
+BOUNDARY and DIGEST beats share one TDATA layout. The following table
+gives its fields.
+
+.. table:: Boundary and digest fields
+
+   ============ ========= ===== ================================================
+   Field        Bits      Width Meaning
+   ============ ========= ===== ================================================
+   interval     31:0      32    Interval number, from 0 after reset
+   rpt_beats    47:32     16    Digest: execution-report beats of the interval,
+                                modulo 2^16. Boundary: 0
+   md_beats     63:48     16    Digest: market-data beats of the interval,
+                                modulo 2^16. Boundary: 0
+   last_seq     127:64    64    Sequence number of the interval's last record
+   rpt_crc      191:128   64    Digest: CRC-64 of the interval's report beats.
+                                Boundary: 0
+   md_crc       255:192   64    Digest: CRC-64 of the interval's market-data
+                                beats. Boundary: 0
+   ============ ========= ===== ================================================
+
+Bits that a BOUNDARY beat does not use are ignored on mirror in.
+
+Order on the link
+-----------------
+
+A primary sends its beats in the following order.
+
+* One RECORD beat per release, in release order.
+* A BOUNDARY beat after the last record of each interval and before the
+  first record of the next. An interval holds at least one record and at
+  most 2^MIRROR_CTRL.INTERVAL. When it holds 2^INTERVAL records, its
+  BOUNDARY beat follows its last record directly.
+* Interval numbers of the boundaries start at 0 after reset and step by
+  one. A primary made by failover continues from the number after the last
+  boundary that it took as a standby.
+* Until a detach, a DIGEST beat for every interval, after the interval's
+  BOUNDARY beat and after every report and market-data beat of the
+  interval has left the output ports, in interval order. A digest may come
+  any number of beats after its boundary.
+
+The report and market-data beats of an interval are those whose global
+sequence number (bits 127:64) lies between the last sequence number of the
+previous boundary plus one, or SEQ_BASE for interval 0, and the interval's
+own last sequence number. A digest holds their CRC-64/ECMA-182 and count as
+the Hot-Standby Mirror specification, section "Digests", gives.
+
+Published counts
+----------------
+
+``mir_out_published`` gives, in bits 63:0, the number of execution-report
+beats and, in bits 127:64, the number of market-data beats that have left
+the engine since reset. A beat has left when the output port has taken it,
+or when a QUIET standby has consumed it. The counts run in every mode,
+read 0 after reset and otherwise never decrease. ``mir_in_published``
+takes the peer's counts with any delay.
+
+A standby with MIRROR_CTRL.QUIET set holds ``rpt_tvalid`` and
+``md_tvalid`` low. It consumes a beat of a channel internally while the
+beat's ``channel_seq`` is below that channel's count on
+``mir_in_published``, and holds it otherwise, which MIRROR_STATUS.HELD
+shows. Held beats leave on the output ports after failover, with the
+channel sequence numbers that the primary would have given them.
+
+Mirror writes
+-------------
+
+MIRROR_CTRL and MIRROR_IDLE are checked against the following rules, in
+the order of the table, on the value after the byte strobes are applied.
+The engine is stopped when STATUS.IDLE is set, and the mirror is part of
+that condition as the Hot-Standby Mirror specification, section "Mode
+Changes", gives. A write that no row takes completes with PSLVERR and has no
+effect.
+
+.. table:: Mirror write rules
+
+   ============================ ===================================== ===================================
+   Write                        Taken when                            Effect
+   ============================ ===================================== ===================================
+   MIRROR_CTRL, MODE PRIMARY,   always                                MODE becomes OFF (detach). QUIET
+   written MODE OFF                                                   and INTERVAL keep their values
+   MIRROR_CTRL, MODE STANDBY,   CTRL.RUN is low and                   MODE takes the written value
+   written MODE PRIMARY or OFF  MIRROR_STATUS.IN_FLIGHT is clear      (failover), QUIET clears and
+                                                                      INTERVAL keeps its value
+   MIRROR_CTRL, any other       stopped, written MODE not 3, written  MODE, QUIET and INTERVAL take the
+                                INTERVAL 2 to 16, and written MODE    written values
+                                equal to MODE, or MODE OFF with
+                                MIRROR_STATUS.STARTED clear
+   MIRROR_IDLE                  stopped and the value at least 3      MIRROR_IDLE takes the value
+   ============================ ===================================== ===================================
+
+A change from PRIMARY to STANDBY is therefore always refused, and leaving
+OFF after a message has been released or a record taken needs a reset of
+the engine. Beats discarded in OFF do not set STARTED. A detach or
+failover acts within two cycles of the cycle in which its write completes,
+and every later register access sees the new mode. From the time a detach
+acts, releases and outputs no longer wait for mirror out, and mirror out
+makes at most one more transfer, of the beat that it is showing, and then
+holds ``mir_out_tvalid`` low until reset. QUIET has no effect outside
+STANDBY, and INTERVAL and MIRROR_IDLE act only in PRIMARY. Both engines of
+a pair must be given the same SEQ_BASE before the first message, because a
+standby numbers the records from its own.
+
 Registers
 =========
 
 The APB4 port reaches 32-bit registers at the byte addresses below. Writes
 honour PSTRB per byte, and PPROT is ignored. An access to an unmapped or
 unaligned address, an INSTR_CMD write of 2 while the engine is not stopped,
-and a KILL_SESSION write while an earlier kill is pending complete with
+a KILL_SESSION write while an earlier kill is pending or while
+MIRROR_CTRL.MODE is STANDBY, and a MIRROR_CTRL or MIRROR_IDLE write that
+the mirror write rules refuse (section "Hot-Standby Mirror") complete with
 PSLVERR and no effect, as does an INSTR_CMD write of 2 that breaks a rule
 of the instrument table (Instrument table writes, below). A write to a
 read-only register is ignored, and a write-only register reads as 0. A
@@ -845,64 +1053,110 @@ table gives the map.
 
 .. table:: Register map
 
-   ======= =================== ====== ========== =========================================
-   Offset  Name                Access Reset      Fields
-   ======= =================== ====== ========== =========================================
-   0x000   ID                  RO     0x48530101 [31:16] block code 0x4853, [15:8] major
-                                                 version 1, [7:0] minor version 1
-   0x004   CTRL                RW     0          [0] RUN
-   0x008   STATUS              RO     ..         [0] IDLE, RUN low and every unit drained;
-                                                 [1] JRN_ERROR; [2] JRN_IDLE, the journal
-                                                 holds no record
-   0x00C   PORT_ENABLE         RW     0          [15:0] one bit a port
-   0x010   LANE_ENABLE         RW     0          [3:0] one bit a lane
-   0x014   HOLD_WINDOW         RW     0          [12:0] ns
-   0x018   MAX_QUANTITY        RW     0xFFFF     [15:0]
-   0x01C   ACTIVITY            RW     0x7        [0] journal, [1] report channel,
-                                                 [2] market-data channel
-   0x020   SEQ_BASE_LO         RW     0          Sequence number of the next release
-   0x024   SEQ_BASE_HI         RW     0          Written while stopped: loads SEQ_BASE
-   0x028   NEXT_SEQ_LO         RO     0          Sequence number the next release takes
-   0x02C   NEXT_SEQ_HI         RO     0
-   0x030   JRN_BASE_LO         RW     0          Ring base, bits [11:0] read as 0
-   0x034   JRN_BASE_HI         RW     0          [15:0] address bits 47:32
-   0x038   JRN_PAGES_LOG2      RW     0          [4:0] ring of 2^n pages
-   0x03C   JRN_IDLE_FLUSH      RW     64         [15:0] idle cycles before a flush
-   0x040   JRN_COMMIT_LO       RO     0          Records committed
-   0x044   JRN_COMMIT_HI       RO     0
-   0x048   JRN_CONSUMER_LO     RW     0          Records released by software
-   0x04C   JRN_CONSUMER_HI     RW     0          Writing HI applies both halves
-   0x050   JRN_STATUS          RO     0          [0] ERROR, [7:4] FAILED bursts
-   0x054   JRN_RETRY           WO     ..         Write 1 to retry failed bursts
-   0x060   KILL_SESSION        WO     ..         [11:0] session to kill
-   0x080   SESS_INDEX          RW     0          [11:0] session
-   0x084   SESS_DATA0          RW     0          Session entry bits 31:0
-   0x088   SESS_DATA1          RW     0          Session entry bits 63:32
-   0x08C   SESS_DATA2          RW     0          Session entry bits 95:64
-   0x090   SESS_DATA3          RW     0          Session entry bits 127:96
-   0x094   SESS_FLAGS          RW     0          [0] configured, [1] enabled, [2] killed
-   0x098   SESS_CMD            WO     ..         1 read entry, 2 write entry
-   0x0A0   INSTR_INDEX         RW     0          [9:0] instrument
-   0x0A4   INSTR_BASE          RW     0          Band base price, signed
-   0x0A8   INSTR_REF           RW     0          Reference price, signed
-   0x0AC   INSTR_INFO          RW     0          [1:0] lane, [9:2] local index,
-                                                 [11:10] phase, [12] configured,
-                                                 [13] kind, [15:14] link valid (RO)
-   0x0B0   INSTR_CMD           WO     ..         1 read entry, 2 write entry
-   0x0B4   INSTR_LEGS          RW     0          [9:0] link 0, [25:16] link 1
-   0x0B8   INSTR_STATUS        RO     0          [3:0] outcome of the last INSTR_CMD
-                                                 write of 2
-   0x100   CNT_RELEASED        RO     0          Messages released (LO, HI at +4)
-   0x108   CNT_LATE            RO     0          Late messages
-   0x110   CNT_STALL_JOURNAL   RO     0          Cycles the journal held a release
-   0x118   CNT_STALL_ROUTER    RO     0          Cycles the router held a release
-   0x120   CNT_REPORTS         RO     0          Execution reports sent
-   0x128   CNT_REJECTS         RO     0          Reject reports sent
-   0x130   CNT_FILLS           RO     0          Fills
-   0x138   CNT_MD_UPDATES      RO     0          Market-data updates sent
-   0x200   PORT_CNT            RO     0          Per-port counters, see below
-   0x400   LANE_CNT            RO     ..         Per-lane counters, see below
-   ======= =================== ====== ========== =========================================
+   ======= ===================== ====== ========== =========================================
+   Offset  Name                  Access Reset      Fields
+   ======= ===================== ====== ========== =========================================
+   0x000   ID                    RO     0x48530101 [31:16] block code 0x4853, [15:8] major
+                                                   version 1, [7:0] minor version 1
+   0x004   CTRL                  RW     0          [0] RUN
+   0x008   STATUS                RO     ..         [0] IDLE, RUN low and every unit drained;
+                                                   [1] JRN_ERROR; [2] JRN_IDLE, the journal
+                                                   holds no record
+   0x00C   PORT_ENABLE           RW     0          [15:0] one bit a port
+   0x010   LANE_ENABLE           RW     0          [3:0] one bit a lane
+   0x014   HOLD_WINDOW           RW     0          [12:0] ns
+   0x018   MAX_QUANTITY          RW     0xFFFF     [15:0]
+   0x01C   ACTIVITY              RW     0x7        [0] journal, [1] report channel,
+                                                   [2] market-data channel
+   0x020   SEQ_BASE_LO           RW     0          Sequence number of the next release
+   0x024   SEQ_BASE_HI           RW     0          Written while stopped: loads SEQ_BASE
+   0x028   NEXT_SEQ_LO           RO     0          Sequence number the next release takes
+   0x02C   NEXT_SEQ_HI           RO     0
+   0x030   JRN_BASE_LO           RW     0          Ring base, bits [11:0] read as 0
+   0x034   JRN_BASE_HI           RW     0          [15:0] address bits 47:32
+   0x038   JRN_PAGES_LOG2        RW     0          [4:0] ring of 2^n pages
+   0x03C   JRN_IDLE_FLUSH        RW     64         [15:0] idle cycles before a flush
+   0x040   JRN_COMMIT_LO         RO     0          Records committed
+   0x044   JRN_COMMIT_HI         RO     0
+   0x048   JRN_CONSUMER_LO       RW     0          Records released by software
+   0x04C   JRN_CONSUMER_HI       RW     0          Writing HI applies both halves
+   0x050   JRN_STATUS            RO     0          [0] ERROR, [7:4] FAILED bursts
+   0x054   JRN_RETRY             WO     ..         Write 1 to retry failed bursts
+   0x060   KILL_SESSION          WO     ..         [11:0] session to kill
+   0x080   SESS_INDEX            RW     0          [11:0] session
+   0x084   SESS_DATA0            RW     0          Session entry bits 31:0
+   0x088   SESS_DATA1            RW     0          Session entry bits 63:32
+   0x08C   SESS_DATA2            RW     0          Session entry bits 95:64
+   0x090   SESS_DATA3            RW     0          Session entry bits 127:96
+   0x094   SESS_FLAGS            RW     0          [0] configured, [1] enabled, [2] killed
+   0x098   SESS_CMD              WO     ..         1 read entry, 2 write entry
+   0x0A0   INSTR_INDEX           RW     0          [9:0] instrument
+   0x0A4   INSTR_BASE            RW     0          Band base price, signed
+   0x0A8   INSTR_REF             RW     0          Reference price, signed
+   0x0AC   INSTR_INFO            RW     0          [1:0] lane, [9:2] local index,
+                                                   [11:10] phase, [12] configured,
+                                                   [13] kind, [15:14] link valid (RO)
+   0x0B0   INSTR_CMD             WO     ..         1 read entry, 2 write entry
+   0x0B4   INSTR_LEGS            RW     0          [9:0] link 0, [25:16] link 1
+   0x0B8   INSTR_STATUS          RO     0          [3:0] outcome of the last INSTR_CMD
+                                                   write of 2
+   0x0C0   MIRROR_CTRL           RW     0x800      [1:0] MODE, 0 OFF, 1 PRIMARY, 2 STANDBY;
+                                                   [4] QUIET; [12:8] INTERVAL, log2 of
+                                                   the records of an interval
+   0x0C4   MIRROR_IDLE           RW     64         [15:0] cycles without a release before
+                                                   an idle close
+   0x0C8   MIRROR_STATUS         RO     0          [0] LINK_ERROR; [3:1] LINK_CAUSE;
+                                                   [4] MISMATCH_RPT; [5] MISMATCH_MD;
+                                                   [6] COMPARED; [7] IN_FLIGHT; [8] HELD;
+                                                   [9] STARTED
+   0x0CC   MIRROR_FAIL_INTERVAL  RO     0          Number of the first mismatching interval
+   0x0D0   MIRROR_FAIL_FIRST     RO     0          Its first sequence number (LO, HI at +4)
+   0x0D8   MIRROR_FAIL_LAST      RO     0          Its last sequence number (LO, HI at +4)
+   0x0E0   MIRROR_LAST_COMPARED  RO     0          Number of the last compared interval
+   0x100   CNT_RELEASED          RO     0          Messages released (LO, HI at +4)
+   0x108   CNT_LATE              RO     0          Late messages
+   0x110   CNT_STALL_JOURNAL     RO     0          Cycles the journal held a release
+   0x118   CNT_STALL_ROUTER      RO     0          Cycles the router held a release
+   0x120   CNT_REPORTS           RO     0          Execution reports sent
+   0x128   CNT_REJECTS           RO     0          Reject reports sent
+   0x130   CNT_FILLS             RO     0          Fills
+   0x138   CNT_MD_UPDATES        RO     0          Market-data updates sent
+   0x140   CNT_MIR_RECORDS       RO     0          Records released in PRIMARY, or
+                                                   released from mirror in (STANDBY)
+   0x148   CNT_MIR_INTERVALS     RO     0          Intervals closed
+   0x150   CNT_MIR_COMPARED      RO     0          Intervals compared, equal or not
+   0x158   CNT_MIR_DISCARDED     RO     0          Mirror-in beats discarded
+   0x160   CNT_MIR_DROPPED       RO     0          Own digests dropped at failover
+   0x200   PORT_CNT              RO     0          Per-port counters, see below
+   0x400   LANE_CNT              RO     ..         Per-lane counters, see below
+   ======= ===================== ====== ========== =========================================
+
+MIRROR_STATUS and the mirror counters are readable in every mode. The
+following table gives the fields of MIRROR_STATUS. The sticky fields are
+cleared only by reset.
+
+.. table:: MIRROR_STATUS fields
+
+   ============= ====== ======================================================
+   Field         Bits   Set while or once
+   ============= ====== ======================================================
+   LINK_ERROR    0      a link error has been found, sticky
+   LINK_CAUSE    3:1    cause of the first link error: 1 UNKNOWN_KIND,
+                        2 BOUNDARY_ORDER, 3 DIGEST_ORDER, 4 BOUNDARY_SEQ
+   MISMATCH_RPT  4      an interval's report CRC or beat count differed, sticky
+   MISMATCH_MD   5      an interval's market-data CRC or beat count differed,
+                        sticky
+   COMPARED      6      at least one interval has been compared, sticky
+   IN_FLIGHT     7      a record taken from mirror in is not yet released
+   HELD          8      a QUIET standby holds an output beat
+   STARTED       9      a message has been released or a record taken since
+                        reset, sticky
+   ============= ====== ======================================================
+
+MIRROR_FAIL_INTERVAL, MIRROR_FAIL_FIRST and MIRROR_FAIL_LAST are written
+once, at the first mismatching interval, so the halves of the last two may
+be read in either order. MIRROR_LAST_COMPARED is valid once COMPARED is
+set.
 
 Each port p has four 64-bit counters at ``0x200 + 0x20 x p`` and each lane
 l six at ``0x400 + 0x40 x l``, read as LO then HI like every 64-bit
@@ -1078,7 +1332,7 @@ stopped (STATUS.IDLE). An ACTIVITY bit may be set at any time and cleared
 only while the engine is stopped. A run with the journal or an output
 channel disabled stalls the engine at that unit, with nothing lost, until
 the enable is set again. With every port sending heartbeats only, no RAM
-of the engine is enabled.
+of the engine is enabled, in every mirror mode.
 
 Reset
 =====
@@ -1086,12 +1340,39 @@ Reset
 The engine has one clock domain and one reset. A low ``rst_n`` resets every
 control flop of every unit. While ``rst_n`` is low, every ``in_tready``,
 ``rpt_tvalid``, ``md_tvalid``, ``jrn_awvalid``, ``jrn_wvalid`` and
-``apb_pready`` is low, so no port accepts or offers a transfer. After reset
-the registers hold their reset values, every session and instrument is
-unconfigured, every queue is empty, both channel sequence numbers start
-from 0, the journal record index starts from 0 and the next sequence number
-is 0. Tables must be loaded again after reset. No RAM content is relied on.
-An access on any port in the first cycle after reset is handled normally.
+``apb_pready``, ``mir_out_tvalid`` and ``mir_in_tready`` is low, so no
+port accepts or offers a transfer. After reset the registers hold their
+reset values, every session and instrument is unconfigured, every queue is
+empty, both channel sequence numbers and both published counts start from
+0, the journal record index starts from 0 and the next sequence number is
+0. MIRROR_CTRL.MODE is OFF, so mirror in takes and discards beats from the
+first cycle after reset. Tables must be loaded again after reset. No RAM
+content is relied on. An access on any port in the first cycle after reset
+is handled normally.
+
+Each engine of a mirrored pair has its own reset, and a reset of one
+engine alone leaves the other running. The following table gives what the
+peer sees.
+
+.. table:: Reset of one engine of a pair
+
+   ============= ===========================================================
+   Engine reset  What the peer sees
+   ============= ===========================================================
+   Standby       ``mir_in_tready`` is low during reset. The primary's
+                 mirror queue fills, and its releases, ports and outputs
+                 wait, until it is detached or the standby leaves reset. The
+                 standby then comes up in OFF and discards every beat, so the
+                 primary drains
+   Primary       ``mir_out_tvalid`` is low during reset, so a beat shown
+                 before reset is withdrawn without a transfer, and
+                 ``mir_out_published`` reads 0, so a QUIET standby consumes
+                 no more beats. The primary comes up in OFF and sends
+                 nothing, and the standby waits until failover
+   ============= ===========================================================
+
+An engine of a pair that has been reset alone cannot rejoin. Attaching a
+standby needs a reset of both engines.
 
 Concurrent Requests
 ===================
@@ -1138,4 +1419,43 @@ one resource.
                                              MAX_QUANTITY takes effect at no defined message.
    JRN_CONSUMER write and the journal        Either value may be used for the next burst. No
    writer                                    unreleased record is overwritten with either.
+   Release and a full mirror-out or boundary The release waits, as it waits for the journal or the
+   queue (PRIMARY)                           router. No record is dropped.
+   Record, boundary and digest for mirror    Records and boundaries go first and a digest takes a
+   out in the same cycle                     later free cycle. Its place among the records is
+                                             free, but it always follows its own boundary and the
+                                             earlier digests. It can pass an idle-close boundary
+                                             that waits for the boundary queue.
+   Drain of a message and the transfer of    The message's first output beat waits until its
+   its record (PRIMARY)                      record has been taken on mirror out.
+   Release and an idle close                 They never meet. An idle close is decided only in a
+                                             cycle without a release, and its boundary comes
+                                             before the next record on the link.
+   Detach write and releases or mirror-out   The detach acts between two releases. The beat shown
+   beats                                     in the first access cycle of the write is completed
+                                             and no other beat follows, so whether a queued record
+                                             is sent is free.
+   Failover write and mirror-in beats        They never meet, because a standby takes no beat
+                                             while CTRL.RUN is low, which the failover needs,
+                                             except after a link error, when it discards every
+                                             beat. Beats still queued in mirror in and every beat
+                                             after the failover are discarded.
+   Failover write and beats held under QUIET Beats consumed before the write stay consumed. The
+                                             held beats and every later beat leave on the output
+                                             ports.
+   Change of a published count and the QUIET The gate compares every cycle. A count seen late only
+   gate                                      delays consumption, and a count that falls holds more
+                                             beats.
+   BOUNDARY beat and a record in flight      The boundary can be taken while the record is in
+                                             flight, and is checked against that record's
+                                             sequence number. A boundary in error raises
+                                             LINK_ERROR only after the record has been released.
+   Received digest and own digest of one     They are compared once both are queued, whichever
+   interval                                  comes first.
+   Session replay and a session-table access A read returns the entry before or after a record of
+   through the registers on one port         that session, and a write takes effect at no defined
+   (STANDBY)                                 record, so a write can make the standby differ from
+                                             the primary.
+   MIRROR_CTRL or MIRROR_IDLE write during   Only a detach or a failover is taken, under the
+   traffic                                   mirror write rules.
    ========================================= =====================================================

@@ -21,6 +21,10 @@ report beats does not hold up the market-data channel. Each channel forms
 its beat, numbers it and places it in a two-entry output buffer that drives
 the AXI4-Stream port.
 
+For the hot-standby mirror the merger reports every message whose output
+beats have all been taken, and on a primary it holds each message back
+until mirror out has taken its record (section 9).
+
 The following table gives the parameters of the merger. Both queue depths
 are reduced only for the formal proof (``doc/verification.rst``, Formal).
 
@@ -32,6 +36,7 @@ are reduced only for the formal proof (``doc/verification.rst``, Formal).
    ``NUM_LANES``        4         Lanes, 1 in the layout build
    ``EVENT_FIFO_DEPTH`` 16        Event FIFO entries per source, a power of two from 2
    ``ORDER_DEPTH``      256       RAM entries of the order FIFO, a power of two from 2
+   ``FINISH_DEPTH``     8         Messages loaded but not yet reported finished
    ==================== ========= ==================================================
 
 2. Ports
@@ -52,6 +57,9 @@ modport named in the table.
    ``lanes``    ``hsm_event_if.merger`` [NUM]   Events of each lane
    ``report``   ``hsm_axis_if.source``          Execution reports, 256 bits
    ``md``       ``hsm_axis_if.source``          Market data, 256 bits
+   ``mirror``   ``hsm_mirror_if.merger``        ``gate``, ``taken_seq`` in;
+                                                ``finished_valid``,
+                                                ``finished_seq`` out
    ``cfg``      ``hsm_cfg_if.merger``           ``merger_idle`` status
    ``stat``     ``hsm_stat_if.merger``          Counter strobes
    ============ =============================== ============================================
@@ -241,6 +249,9 @@ are placed in RAM through the RAM wrappers, and smaller ones are flops.
    Report output buffer   2       257   ``hsm_fifo_flop``, beat and fill mark
    Market-data output     2       256   ``hsm_fifo_flop``
    buffer
+   Gate candidates        2       70    Registers
+   Finished numbers       8       64    ``hsm_fifo_flop``
+   Channel marks          2 × 8   8     ``hsm_fifo_flop``, one per channel
    ====================== ======= ===== =========================
 
 The report queue keeps only the event fields that report beats use. The
@@ -258,8 +269,9 @@ while two items still wait.
 8. Status and counters
 ======================
 
-``cfg.merger_idle`` is high when every queue is empty and no entry is
-being drained. It is registered, so it follows the queues by one cycle,
+``cfg.merger_idle`` is high when every queue is empty, no entry is
+being drained or waits in a gate candidate register, and no finished strobe
+is owed. It is registered, so it follows the queues by one cycle,
 and it is 1 out of reset. The counter strobes are registered one cycle
 after the transfer on the port. The following table gives them.
 
@@ -285,8 +297,46 @@ implied fill counts once.
 ``cfg.run`` is not used. The merger drains whatever it holds whether the
 engine runs or not, so that the engine can reach idle after a stop.
 
-9. Reset
-========
+9. Hot-Standby Mirror
+=====================
+
+9.1 Finished strobes
+--------------------
+
+The merger gives one strobe (``mirror.finished_valid`` with
+``finished_seq``) for every loaded order entry, in sequence order, once
+every report and market-data beat of that message has been taken at the
+merger's outputs. The digest unit closes an interval on these strobes. Each
+channel counts the beats queued for each entry and the beats its port has
+taken, and an entry is reported once both channels have passed its mark and
+every earlier entry has been reported. A message with no beat is reported
+behind the message before it.
+
+At most ``FINISH_DEPTH`` (8) messages can be loaded and not yet reported.
+A further entry waits to load. Without output backpressure a message is
+reported a few cycles after its last beat has been taken, so the limit
+holds loads back only while the outputs are backpressured.
+
+9.2 Record-taken gate
+---------------------
+
+While ``mirror.gate`` is set (MODE PRIMARY), an order FIFO entry starts to
+drain only when its sequence number is below ``mirror.taken_seq``, the
+number of the oldest record that mirror out has not yet taken. No beat of a
+message therefore leaves before its record has left on mirror out.
+
+With the gate set, entries pass through two candidate registers, where a
+registered compare checks each against ``taken_seq``. An entry whose record
+has been taken reaches the drain about two cycles later than with the gate
+open. The two registers keep one entry a cycle, because the second is
+compared while the first loads, so the throughput is unchanged. Without
+backpressure on mirror out a record is taken a few cycles after its
+release, ahead of the first lane event of its message. With the gate open
+the head of the order FIFO loads directly and the drain sees no added
+cycle.
+
+10. Reset
+=========
 
 A low ``rst_n`` empties every queue, clears the current entry and sets
 both channel sequence numbers to 0. While it is low, ``order.ready``,
@@ -296,7 +346,7 @@ both channel sequence numbers to 0. While it is low, ``order.ready``,
 the queue counts have been cleared. A transfer offered in the first cycle
 after reset is accepted.
 
-10. Assertions
+11. Assertions
 ==============
 
 The checker ``hsm_out_merger_chk`` is bound into every instance. The
@@ -336,6 +386,18 @@ following table gives its properties.
                                 the reports of ``EVT_IMPLIED``
    ``a_md_due``                 the same for market-data beats, the implied bit
                                 set exactly on the trades of ``EVT_IMPLIED``
+   ``a_gate_load``              with the gate set, an entry loads only when its
+                                sequence number is below ``taken_seq``
+   ``a_gate_drain``             with the gate set, an event is taken only for a
+                                message below ``taken_seq``
+   ``a_taken_monotonic``        ``taken_seq`` never falls while the gate is set,
+                                except on a SEQ_BASE load
+   ``a_finish_in_order``        each strobe names the oldest finished entry not
+                                yet reported
+   ``a_finish_after_beats``     no beat of a reported message is still due
+   ``a_finish_all_reported``    the finish logic is idle only when every
+                                finished entry has been reported
+   ``a_finish_single``          no strobe is repeated
    ============================ ===================================================
 
 Note that ``a_entry_seq_increasing`` fails if software loads a lower
@@ -347,10 +409,10 @@ that no write exceeds the room and no read exceeds the count, that a second
 entry moves only with the first, and that the head is stable while it is
 not read.
 
-11. Message ordering model
+12. Message ordering model
 ==========================
 
-11.1 Scope
+12.1 Scope
 ----------
 
 The message model ``model/order.m`` (Murphi, checked with rumur) follows
@@ -375,7 +437,7 @@ command that interleaves two messages or goes back in sequence order, and
 the merger rejects an event of another message at the head of the source
 it drains.
 
-11.2 Properties and results
+12.2 Properties and results
 ---------------------------
 
 The following table gives the properties checked.
@@ -424,7 +486,7 @@ kills and replaces (they follow the same paths as mass cancels and adds),
 injected messages, journal stalls, port enables, and heartbeats from a
 port that still has messages to send.
 
-11.3 Findings and choices
+12.3 Findings and choices
 -------------------------
 
 The checked design raised no counterexample. The following points were
@@ -442,9 +504,9 @@ settled while writing it and hold for the RTL.
   message.
 
 Each of the last two points, and the piecewise deadlock pattern seen from
-the merger's side, is a directed test (section 12).
+the merger's side, is a directed test (section 13).
 
-11.4 Running the model
+12.4 Running the model
 ----------------------
 
 The model is run from the repository root with the following commands.
@@ -456,7 +518,7 @@ The model is run from the repository root with the following commands.
    cc -O2 -mcx16 -o build/model_order/order build/model_order/order.c -lpthread
    build/model_order/order
 
-12. Verification
+13. Verification
 ================
 
 The unit testbench ``dv/unit/merger/tb_merger.sv`` drives random order
@@ -490,6 +552,12 @@ beats are due. The following table gives the tests.
                                updates and fill strobes, then 100 such fills on lanes 0 and 1 in
                                turn, which must keep the market-data channel busy (600 beats in
                                at most 608 cycles), then random messages with implied events
+   ``merger_gate_*``           random traffic as ``merger_random_*`` (``merger_gate_2`` with
+                               resets) with the gate set and records taken at a random rate,
+                               held back for 150 to 300 cycles every 500 messages. Every
+                               beat must belong to a taken record, and the finished strobes
+                               must come in order, after the last beat of each message and
+                               for every message
    ``lib_count64``             the channel counter (``hsm_count64``) across six carries into
                                the upper half, with the lower half forced close to its carry
    =========================== =================================================================
@@ -507,7 +575,7 @@ trade only, fill mark on every implied report, pair moved by one bit,
 aggressor bit forced, contra leaves reported) were each caught by the three
 ``merger_implied`` tests.
 
-13. Implementation
+14. Implementation
 ==================
 
 ``make synth`` builds the merger alone at full size for the slow corner at

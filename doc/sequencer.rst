@@ -10,7 +10,9 @@ one global sequence. It keeps a 16 x 16 comparison matrix of the port heads
 in registers, picks the head with the smallest key, and releases it when the
 time rule or the horizon rule allows. A released message takes the next
 64-bit sequence number and the late flag and is held in an output register
-until the journal writer and the router both take it.
+until the journal writer and the router both take it. On a hot-standby
+(MIRROR_CTRL.MODE STANDBY) the sequencer releases nothing, and the records
+from mirror in take its numbers and raise its frontier (section 7).
 
 Every head is compared with every other head in the cycle it becomes visible,
 and the winner (the row that beats all others) is found and released in the
@@ -33,7 +35,10 @@ clk         input                 Clock
 rst_n       input                 Synchronous reset, active low
 tod         input [63:0]          Time of day in ns, never decreasing
 ports[16]   hsm_port_if           Port heads, watermarks, active, pop, frontier
-out         hsm_seq_if            Sequenced message to journal and router
+out         hsm_seq_if            Sequenced message to journal and router,
+                                  with its ordering timestamp
+mirror      hsm_mirror_if         standby, replay_valid, replay_port, replay
+                                  in; next_seq out
 cfg         hsm_cfg_if            run, hold_window, seq_base, seq_base_load,
                                   next_seq, seq_idle
 stat        hsm_stat_if           released, late, late_port, stall strobes
@@ -66,7 +71,9 @@ The winner W is the valid head whose row beats every other valid head. It is
 released when all of the following hold:
 
 * ``cfg.run`` is set;
-* the output register is empty or is transferring in this cycle;
+* the engine is not a standby (``mirror.standby`` low);
+* the output register is empty, and the journal and the router are both
+  ready;
 * no release happened in the previous cycle (the matrix does not yet show the
   new head of the popped port);
 * the time rule or the horizon rule holds.
@@ -94,6 +101,13 @@ reaches the time rule after three cycles in which a port is active. Until
 then a release can still use the window of any of those cycles. The
 interface specification lets HOLD_WINDOW take effect at no defined message,
 and no message is lost or released twice while it changes.
+
+A message is popped only into an empty output register with both readies
+high. The mirror lowers the readies to hold a release back (section 7), and
+a popped message must be offered until it is taken, so a pop in the cycle of
+a transfer would leave the mirror no way to refuse it. This changes only the
+cycle after a stall. Under load the release interval stays two cycles, and
+the top-level test ``top_performance`` measures 300.0 M messages/s.
 
 The horizon rule holds when the key of W is below the horizon of every other
 active port. Non-empty ports are covered by the matrix. The horizon of an
@@ -140,15 +154,48 @@ late, except on a port re-enabled with its watermark raised to the frontier
 timestamp, where a message keyed at exactly that timestamp can be late by
 port rank.
 
-7 Output, sequence numbers and status
+7 Hot-standby mirror
+====================
+
+The mirror unit sits between the output register and the journal and
+router. On a primary it lowers both readies while mirror out has no room
+for the record, so a release waits as it waits for the journal. On a
+standby (``mirror.standby`` high) no head is popped, whatever CTRL.RUN is.
+The records from mirror in are released to the journal and the router by
+the mirror unit instead, and each record taken there pulses
+``mirror.replay_valid`` with its port and its ordering timestamp. The
+sequencer treats every such record as one of its own releases, as the
+following table gives.
+
+.. table:: Standby record in the sequencer
+
+   ================== ========================================================
+   State              Update on ``mirror.replay_valid``
+   ================== ========================================================
+   Sequence number    Steps by one, so NEXT_SEQ and ``mirror.next_seq``
+                      follow the records
+   Release frontier   Raised to the record's key, ``{key_ts, (port -
+                      key_ts[3:0]) mod 16}``, when that key is above the
+                      frontier, with the key order of section 3
+   Counter strobes    None, so CNT_RELEASED and CNT_LATE do not move
+   ================== ========================================================
+
+Records come at most every second cycle and never in a cycle with a pop.
+After failover the next release therefore takes the number after the last
+record, and a head whose key is below the largest record key is late.
+
+8 Output, sequence numbers and status
 =====================================
 
 The output register loads on a release with the message, the port, the
 injected and firm fields, ``msg.late`` and the sequence number, and stays
-unchanged until ``out.fire``. It is masked while ``rst_n`` is low.
+unchanged until ``out.fire``. It is masked while ``rst_n`` is low. Beside
+the message the output carries its ordering timestamp (``out.key_ts``),
+which the mirror puts into the record.
 
 The sequence number counter is loaded from ``cfg.seq_base`` on
-``cfg.seq_base_load`` and steps once per release. It is built as four
+``cfg.seq_base_load`` and steps once per release and once per standby
+record. It is built as four
 16-bit pieces, and each piece steps when every piece below it is all ones,
 so no carry crosses more than one piece in a cycle. The status and
 counter outputs are listed in the following table.
@@ -156,7 +203,8 @@ counter outputs are listed in the following table.
 ==================  ===========================================================
 Output              Meaning
 ==================  ===========================================================
-cfg.next_seq        Sequence number of the next release
+cfg.next_seq        Sequence number of the next release, also
+                    ``mirror.next_seq``
 cfg.seq_idle        No port head is waiting and the output register is empty
 stat.released       Strobe one cycle after each release
 stat.late           Strobe one cycle after each late release (never for an
@@ -166,7 +214,7 @@ stat.stall_journal  Output valid and journal_ready low, per cycle
 stat.stall_router   Output valid and router_ready low, per cycle
 ==================  ===========================================================
 
-8 Timing and latency
+9 Timing and latency
 ====================
 
 Every register stage holds at most one key comparison, built from parallel
@@ -176,7 +224,7 @@ cycle after a pop and a registered pop would give one release every three
 cycles. The decision is kept short instead. Each row forms its own pop from registered matrix bits (a 16-input
 AND with its time and horizon flags), and the empty-port block is registered
 one cycle ahead. Only two terms arrive late: the rising ``active`` of a port
-and the output handshake (``out.fire``). They enter at the last gates of
+and the journal and router readies. They enter at the last gates of
 every row.
 
 The window subtraction ``tod - hold_window`` selects between the upper bits
@@ -185,7 +233,7 @@ parallel.
 
 The port FIFO keeps its total count in a register of its own, so the
 ``active`` of a port reaches the sequencer from flops through the idle
-logic of the port. The sequence number steps in 16-bit pieces (section 7),
+logic of the port. The sequence number steps in 16-bit pieces (section 8),
 and only the leaf level of the horizon tree takes the rest enable in the
 same cycle, so that net reaches eight nodes and not fifteen. The matrix
 bits share one clock gate (``u_compare_gate``), open while any head is
@@ -240,8 +288,8 @@ disabled after reset the minimum holds no leaf and the head is popped after
 1 cycle. With the other ports active and silent, their watermarks far
 ahead, it is popped after exactly 5.
 
-9 Verification
-==============
+10 Verification
+===============
 
 A Murphi model of the release pipeline (2 ports, FIFOs of depth 2, two
 messages, timestamps 0 and 1, windows 0 and 1, the four-stage horizon tree)
@@ -264,7 +312,12 @@ The unit testbench checks every release against a model of the release rule
 (the horizon of every other active port or the time rule at the release
 cycle, the late flag against its own frontier, order within each port,
 sequence numbers and counters) and that no message entering inside the
-window is late.
+window is late. ``seq_standby`` holds heads waiting in standby while
+records take numbers and raise the frontier, and checks that the heads
+below the largest record key leave late after standby ends. The checker
+holds that a pop goes only into an empty output register with both readies
+high, that nothing is popped in standby, and that a record comes only in
+standby and never with a pop.
 
 The SymbiYosys proofs at four ports are described in the verification
 document (Formal Proofs). ``seq_bound`` proves that the smallest head is
@@ -282,7 +335,7 @@ with any window. The unit test ``seq_hold_changes`` draws a new window in
 every cycle under random traffic, and its model accepts a time release
 under the smallest window of the last four cycles.
 
-10 Choices
+11 Choices
 ==========
 
 The following choices were made where the rules leave room.
