@@ -375,7 +375,8 @@ strobe of ``hsm_stat_if`` as the following table gives.
                                         released from mirror in (STANDBY)
    0x148  MIR_INTERVALS  mir_interval   An interval closed by the digest unit
    0x150  MIR_COMPARED   mir_compared   An interval compared, equal or not
-   0x158  MIR_DISCARDED  mir_discard    A mirror-in beat discarded, in OFF or after
+   0x158  MIR_DISCARDED  mir_discard    A mirror-in beat discarded, in OFF or
+                                        PRIMARY, still queued at failover, or after
                                         LINK_ERROR
    0x160  MIR_DROPPED    mir_dropped    An own digest without a partner dropped at
                                         failover
