@@ -481,12 +481,36 @@ module hsm_sequencer
     end
   end
 
+  // A release waits on a sink either in the output register or, since a
+  // pop needs both readies, as a due winner in front of an empty register.
+  // Both strobes are registered to keep the matrix off the counter paths.
+  logic due;
+  logic stall_journal_q;
+  logic stall_router_q;
+
+  assign due = rst_n && cfg.run && !mirror.standby && !out.valid && !popped_q &&
+      (|(win & (time_q | (horizon_q & {NUM_PORTS{horizon_open}}))));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall_journal_q <= 1'b0;
+      stall_router_q  <= 1'b0;
+    end else begin
+      if (stall_journal_q != (!out.journal_ready && (out.valid || due))) begin
+        stall_journal_q <= !out.journal_ready && (out.valid || due);
+      end
+      if (stall_router_q != (!out.router_ready && (out.valid || due))) begin
+        stall_router_q <= !out.router_ready && (out.valid || due);
+      end
+    end
+  end
+
   // Release strobes come from the output register, one cycle after the
   // release, so no path runs from the port handshakes to the counters
   assign stat.released      = popped_q;
   assign stat.late          = popped_q && out_data.msg.late;
   assign stat.late_port     = late_port_q;
-  assign stat.stall_journal = out.valid && !out.journal_ready;
-  assign stat.stall_router  = out.valid && !out.router_ready;
+  assign stat.stall_journal = stall_journal_q;
+  assign stat.stall_router  = stall_router_q;
 
 endmodule
