@@ -228,12 +228,12 @@ count, and the channels go on with later intervals. The boundary queue then
 fills, and its ready drops, which holds back the primary's releases or the
 standby's mirror in. A primary therefore holds at most B + 1 closed
 intervals whose digests are not yet in mirror out, where B is the depth of
-the boundary queue (4).
+the boundary queue (8).
 
 5. Compare
 ==========
 
-A standby queues its own digests (6 entries) and the primary's digests from
+A standby queues its own digests (10 entries) and the primary's digests from
 the DIGEST beats (4 entries), and compares the two heads in interval order.
 Every compare steps CNT_MIR_COMPARED, writes the interval number to
 MIRROR_LAST_COMPARED and sets MIRROR_STATUS.COMPARED. A channel whose CRC or
@@ -297,7 +297,7 @@ waits when each is full.
    Queue              Role    Depth When full
    ================== ======= ===== ============================================
    Mirror out         primary 4     Releases wait, and the held digest waits
-   Boundary queue     both    4     Primary: a release that ends an interval by
+   Boundary queue     both    8     Primary: a release that ends an interval by
                                     count waits, and so does the next release
                                     after an idle close. Standby: mirror in
                                     stops at a BOUNDARY beat
@@ -306,7 +306,7 @@ waits when each is full.
    Mirror in          standby 2     ``mir_in_tready`` drops
    In-flight record   standby 1     The next RECORD beat waits at the head of
                                     mirror in
-   Own digests        standby 6     The next closed interval waits in its
+   Own digests        standby 10    The next closed interval waits in its
                                     boundary-queue slot (see below)
    Received digests   standby 4     Mirror in stops at a DIGEST beat
    ================== ======= ===== ============================================

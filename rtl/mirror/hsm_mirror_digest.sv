@@ -19,7 +19,7 @@ module hsm_mirror_digest
            hsm_stat_if.digest                        stat
 );
 
-  localparam int SLOTS = 4;
+  localparam int SLOTS = 8;
   localparam int PTR_W = $clog2(SLOTS) + 1;
   localparam int SLOT_INDEX_W = $clog2(SLOTS);
   localparam int OWN_DEPTH = SLOTS + 2;

@@ -9,8 +9,8 @@ module tb_digest;
   localparam int MAX_CYCLES = 400000;
   localparam int STALL_LIMIT = 5000;
   localparam int CHANNELS = 2;
-  localparam int BOUNDARY_DEPTH = 4;
-  localparam int OWN_DEPTH = 6;
+  localparam int BOUNDARY_DEPTH = 8;
+  localparam int OWN_DEPTH = BOUNDARY_DEPTH + 2;
   localparam int RECEIVED_DEPTH = 4;
 
   // Sequence base just below a 32-bit carry, so the compares see both halves
