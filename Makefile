@@ -135,11 +135,14 @@ test-long:
 # and at most two builds run at once because each can take several GB. The
 # tests of a build start as soon as it ends, so the unit benches run while
 # the top-level build compiles. The full-size, four-lane and figure builds
-# are left out, by list or by top (doc/verification.rst, Coverage). The
-# report also gives the files of implied spread matching one by one.
+# are left out, by list or by top, and so are the two-engine pair builds,
+# whose mirror units the mirror and digest benches cover
+# (doc/verification.rst, Coverage). The report also gives the files of
+# implied spread matching one by one.
 COV_DIR        := $(BUILD)/coverage
 COV_LISTS      := dv/tests/tests.list $(sort $(wildcard dv/unit/*/tests.list))
-COV_SKIP       := dv/tests/hsm_tb_full.f dv/tests/hsm_tb_figures.f dv/tests/hsm_tb_l4.f
+COV_SKIP       := dv/tests/hsm_tb_full.f dv/tests/hsm_tb_figures.f dv/tests/hsm_tb_l4.f \
+                  dv/tests/hsm_tb_pair.f dv/tests/hsm_tb_pair_l4.f
 COV_SKIP_TOPS  := tb_lane_full
 COV_FILES      := 'rtl/lane/hsm_implied*.sv' 'rtl/lane/hsm_sweep*.sv' 'rtl/lane/hsm_matcher*.sv' \
                   rtl/lane/hsm_cancel.sv 'rtl/router/hsm_router*.sv' rtl/csr/hsm_csr_tables.sv \

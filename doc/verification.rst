@@ -859,7 +859,13 @@ own, at the full size, with the lane probe or with four lanes, and a
 four-lane build alone took longer to compile than the time budget of the
 coverage step. The RTL they run is
 that of the one-lane build at other sizes, and the figures they measure
-are not coverage.
+are not coverage. The pair tests of ``dv/tests/hsm_tb_pair.f`` and
+``dv/tests/hsm_tb_pair_l4.f`` do not run under Verilator either, because
+each build holds two engines and would double the longest build of the
+step. The mirror units are covered there by their unit benches
+(``tb_mirror`` and ``tb_digest``), which alone gave 92.4% of the lines and
+99.4% of the branches of ``rtl/mirror/`` in a ``make coverage`` run limited
+to their two test lists.
 ``top_reset_traffic`` runs on the ``hsm_tb.f`` build with Verilator's
 random initial values (``+verilator+rand+reset+2``). These also randomize
 variables of the testbench that have no initializer, whereas the simulator
