@@ -357,30 +357,45 @@ measured on this tree are given in the README with the make target of each.
    Release to first fill, first fill implied      32 cycles
    ============================================== ================================
 
+A resting add at or better than its best and a cancel that keeps its best
+price change only their own book, so their tops step reads only the slots
+of their instrument's relations. Such a command ends as an instrument
+without relations does, and its step runs beside the next command, whose
+first book write waits until the step has read its sources. Any other
+command that may move a best level takes the tops check at the end of its
+message.
+
 The following table gives the lane cycles of the commands of an outright
 in two spreads, from the cycle a command is taken to the cycle the next is
-taken, without backpressure, and of implied fills. A command that
-changes an implied top is measured in a run of like commands, in which
-its tops step runs beside the next command. The add at a new best level
-alternates with the cancel that empties that level again, whose tops step
-reads the new best level and keeps the next command waiting.
+taken, without backpressure, and of implied fills, as measured by
+``make test T=top_implied_figure_cycles``. A command that changes an
+implied top is measured in a run of like commands, in which its tops step
+runs beside the next command. The add at a new best level alternates with
+the cancel that empties that level again, whose tops step reads the new
+best level and keeps the next command waiting.
 
 .. table:: Lane cycles with relations
 
    ================================================== =======================
    Command                                            Cycles
    ================================================== =======================
-   Add joining the best level                         6
-   Add at a new best level                            5
-   Cancel at the best level, level kept               7
-   Cancel that empties the best level                 15
+   Add joining the best level                         4
+   Add at a new best level                            4
+   Cancel at the best level, level kept               4
+   Cancel that empties the best level                 13
    Non-crossing add that changes no best level        3, as in release 1.0
    Implied fill, fill to fill, source levels kept     3
    Implied fill, a source level emptied               5, or 6 when both empty
    ================================================== =======================
 
-A cancel or replace of an instrument in a relation always takes the tops
-check, which adds one or two cycles when no implied top changes. An
+A replace of an instrument in a relation always takes the tops check,
+which adds one or two cycles when no implied top changes. An add or cancel
+at the best of an outright in two spreads gives four events (ACK or
+CANCELLED, LEVEL and two events of two tops each) and the lane passes one
+event a cycle, so 4 cycles is also the event bound of such a command. As
+the hot instrument, adds joining the best, adds at a new best and cancels
+at the best each reach 150 M messages/s with three market-data beats a
+message, as measured by ``make test T=top_implied_figure_hot``. An
 implied fill needs three report beats and three market-data beats, and one
 more market-data beat for each source level that it empties. A source
 level that a run leaves holding orders adds one market-data beat at the

@@ -276,6 +276,11 @@ idle cycle of their bank.
                             fetch. The implied unit owns the level read port, the best
                             lookup and the event path
    \                  n     ``tops_done`` ends the message and takes the next command
+   Quick step         0     ``quick_arm`` in the cycle of the last book write of a message
+                            that ends as without relations (see below). The next command
+                            may already be running
+   \                  2     The implied unit starts the step beside the next command, or
+                            once the step before has ended
    ================== ===== ==================================================================
 
 An add or replace of an instrument in a relation looks up the best implied
@@ -291,6 +296,15 @@ side, a cancel or replace, an uncross), a phase command, or a mass cancel
 while any relation exists. Every other command keeps the release schedule,
 including an add of an instrument in a relation that rests behind its best,
 which issues every 3 cycles.
+
+Two kinds of message skip the tops check: a non-crossing add in OPEN that
+rests at or better than its best without a replace, and a cancel that
+leaves the best price of its side in place. Each must be the only command
+of its message that may move a best level. Such a message changes only
+the best price or best-level total of its own instrument, so its tops can
+change only in the slots of that instrument's relations. It ends at the
+cycle of the release schedule and arms a quick step (Tops step), so the
+next command is taken before the implied unit has seen the write.
 
 The sweep reads the head record of the best opposite level and takes two
 cycles for each fill: one to read the next record and one to fill against
@@ -455,7 +469,8 @@ Each has a fixed outcome.
 The tops of a message are computed from the book exactly as the message
 left it. A tops step with a fetch keeps the next command out until it ends,
 and any other step holds the book writes of the next command until it has
-read its sources (Tops step). A checker asserts that no command is taken
+read its sources (Tops step). A quick step holds them from the cycle after
+its arm, which is the first cycle in which the next command could write. A checker asserts that no command is taken
 while the implied unit owns the ports, that no book write of an instrument
 in a relation comes during such a step or before a source read of the
 other kind, and that every step starts on a settled unit.
@@ -820,17 +835,32 @@ after the last slot read of the step before. The step fetches every
 unknown side of the marked relations. One best lookup through
 ``fetch_instr`` serves both sides of an instrument, and a side that is not
 empty then reads its level with ``fetch_read``. The step then takes the
-slots of the marked relations one a cycle, lowest instrument number first
-by the rank that each relation write keeps, forms the bid and the ask of a
-slot together, with both relations of an outright combined and their
-quantities summed at equal price, and compares both with the last
-published tops. A slot marked only because its own book changed is not
-formed again, because its own tops do not read its own book. Changed tops
-leave in the cycle of their compare, two to an ``EVT_IMPLIED_TOP`` event,
-paired with a top left waiting, and only in cycles with ``go``. The last
+slots of the marked relations two a cycle, lowest instrument number first
+by the rank that each relation write keeps. A prefix count over the ranks
+picks the two lowest in one cycle, and two read lanes select their slots
+side by side. Each lane forms the bid and the ask of its slot together,
+with both relations of an outright combined and their quantities summed at
+equal price, and compares both with the last published tops. A slot marked
+only because its own book changed is not formed again, because its own
+tops do not read its own book. Changed tops leave in the cycle of their
+compare, two to an ``EVT_IMPLIED_TOP`` event, paired with tops left
+waiting in a 16-entry queue, and only in cycles with ``go``. The last
 event of a step may carry one top. ``tops_done`` pulses with ``go`` in the
 cycle of the last compare once every top has left, which may be the cycle
 of the last event.
+
+A quick step needs no request and no marks. The command engine arms it
+with ``quick_arm`` in the cycle of the last book write of its message and
+names the instrument of that write on ``quick_instr``. The unit lists the
+slots of the relations of that instrument from the relation copy two
+cycles ahead, which are the only slots whose tops the write can change,
+and keeps the list at the arm. The step starts two cycles after the arm,
+when the copies hold the write, or in the cycle after the done cycle of
+the step before, and then runs as a step beside the next command over the
+listed slots. It fetches nothing, because such a message never leaves a
+best level without its total. Its start clears the marks, which by then
+hold those of its own write. A write in the cycle of the last slot read
+may arm the next quick step.
 
 A step that has a fetch to make (``tops_fetch``) is started with
 ``tops_owns`` and owns the level read port, the best lookup and the event
@@ -838,8 +868,9 @@ output to its end. The book must not be written during it, and it clears
 the marks in its done cycle, which drops the marks of its own fetches.
 
 Any other step runs beside the next command, which the command engine
-takes in the cycle in which it asks for the step. Only an add, cancel or
-replace is taken while the step still has slots to read. The step reads
+takes in the cycle in which it asks for the step, or in the cycle that
+ends the message of a quick step. Only an add, cancel or replace is taken
+while the step still has slots to read. The step reads
 only the unit's copies of the best prices and best-level totals, and a
 book write reaches them one cycle later. The following writes of the next
 command therefore wait, so that the tops read the book as the message left
@@ -851,17 +882,25 @@ it.
 * A state whose first write of a level or best price comes one or two
   cycles later (the append of an add to an occupied level, and the checks
   of a cancel or replace) waits while ``tops_hold_next`` is high. It falls
-  one cycle earlier than ``tops_hold`` when at most two reads are left and
-  the tops queue has room for the tops of both, so neither read can wait.
+  one cycle earlier than ``tops_hold`` when the next read is the last and
+  the tops queue has room for the tops of both cycles, so neither read can
+  wait.
+
+Both holds are high from the cycle after a quick arm to the start of its
+step, and in the start cycle of a step asked for by the command engine.
 
 Writes of records, valid flags and bitmap rows are not read by the step
 and do not wait. The step clears the marks in its start cycle, because the
-next command may mark slots again before the step ends. The events of the
-next command wait in the eight-entry event queue of ``hsm_matcher`` until
-the step has ended, and events queued before the step leave ahead of its
-tops. The engine moves on only while the queue has 5 free entries. The
-next step waits for the step before to end, and may start in the cycle
-after its done cycle.
+next command may mark slots again before the step ends. The last entry of
+a message whose step runs beside the next command carries a step mark in
+the eight-entry event queue of ``hsm_matcher``, or takes the mark alone
+when it has no event. Once that entry has left, the step has the event
+output to itself until its done cycle closes the message, and the entries
+of later commands wait in the queue. The engine moves on only while the
+queue has 5 free entries. The next step waits for the step before to end,
+and may start in the cycle after its done cycle, so at most two marks are
+out: a running step and a quick step armed behind it. A tops check waits
+until no mark is out.
 
 The following table gives the cycles of a step from the ``tops_start``
 cycle with ``go`` held high.
@@ -877,8 +916,9 @@ cycle with ``go`` held high.
             unknown best, 1 for the other  written and level read. No lookup is
                                            made in cycle 0
    Settle   1                              After a fetch that read a level
-   Slots    1 a slot                       Slots with a changed source or
-                                           activity, by ascending instrument
+   Slots    1 for two slots                Slots with a changed source or
+                                           activity, or the listed slots of a
+                                           quick step, by ascending instrument
                                            number
    Tops     2                              Tops formed and compared. Changed tops
                                            leave two to an event, and the last
@@ -886,10 +926,17 @@ cycle with ``go`` held high.
    ======== ============================== ======================================
 
 A change of the best of an outright in two spreads marks five slots and
-changes four tops, and its step takes 6 cycles without a fetch
+changes four tops, and its step takes 4 cycles without a fetch
 (``implied_cycles``). A cancel that empties that best reads the new best
-level once and takes 8. The activation of two relations with ten level
-reads takes 25.
+level once and takes 6. The activation of two relations with ten level
+reads takes 24.
+
+As a quick step, the step of an add or cancel at the best of such an
+outright starts two cycles after the book write and reads its four slots
+in two cycles, which ends before the next command of the same kind
+writes. Such commands therefore keep the release schedule and issue every
+4 cycles, the four events of each message (ACK or CANCELLED, LEVEL and two
+of tops) filling the event output (``top_implied_figure_hot``).
 
 Checker
 -------
@@ -906,17 +953,22 @@ proof flow reads.
    ===================== ====================================================
    ``a_cfg_spacing``     Relation writes at least 8 cycles apart
    ``a_cfg_idle``        A relation write only while the unit is idle
-   ``a_start_idle``      ``tops_start`` only after an idle cycle or a done
+   ``a_start_idle``      A step starts only after an idle cycle or a done
                          cycle
-   ``a_start_settled``   No ``tops_start`` in the cycle after a book write of
+   ``a_start_settled``   No step starts in the cycle after a book write of
                          an instrument in a relation
    ``a_start_flag``      ``tops_start`` only in the cycle after ``settled``
    ``a_start_no_fetch``  A step without ``tops_owns`` has no fetch to make
+   ``a_quick_arm``       No quick arm while one waits, other than in its
+                         start cycle
+   ``a_quick_alone``     No ``tops_start`` while a quick step is armed
    ``a_owned``           ``tops_owns`` steady for the whole step
    ``a_hold_free``       No ``tops_hold`` during an owned step
-   ``a_hold_step``       ``tops_hold`` only during a step
+   ``a_hold_step``       ``tops_hold`` only during a step or an armed quick
+                         step
    ``a_hold_next``       ``tops_hold_next`` only with ``tops_hold``
-   ``a_hold_first``      ``tops_hold`` low in the done cycle
+   ``a_hold_first``      ``tops_hold`` low in the done cycle, unless a quick
+                         step is armed
    ``a_no_book_write``   No book write of an instrument in a relation during
                          an owned step or while ``tops_hold`` is high
    ``a_read_unwritten``  No source read of a step after a book write of an
@@ -964,19 +1016,22 @@ The following table gives its figures for one instance.
    =========================== ==============================================
    Figure                      Value
    =========================== ==============================================
-   Cells                       269,878
-   Flops                       37,756
-   Slack before repair         −51 ps on 122 endpoints, from the phase write
-                               port (``phase_instr``) over a net of 216
-                               loads to ``port.dirty``, and from the book
-                               ports to the best-level totals
+   Cells                       313,254
+   Flops                       38,820
+   Slack before repair         −271 ps on 101 endpoints (total −9,273 ps),
+                               from the ``tops_start`` port through the
+                               idle pick select, a net of 75 loads, into
+                               ``fetch_level`` and the pick registers
    Slack of the layout         +35 ps, from ``look_instr`` to ``look_level``
    estimate
    =========================== ==============================================
 
-The layout estimate meets, which is the pass criterion of ``make synth``.
-Before repair the unit misses, and inside the whole lane it misses by
-168 ps, because there the best-price write port arrives from the room flop
+The second read lane, the prefix count of the pick and the quick step
+added 43,376 cells and 1,064 flops to one read lane. The layout estimate
+meets, which is the pass criterion of ``make synth``. Before repair the
+unit misses. The whole lane has not been synthesized with the quick step.
+With one read lane it missed by 168 ps before repair, because there the
+best-price write port arrives from the room flop
 of the matcher's event queue through ``go`` and the book mux, later than
 the port budget, and reaches the 64 slots over a net of 101 loads
 (``dv/known_issues.txt``). With the same measures below and the written

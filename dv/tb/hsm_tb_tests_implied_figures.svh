@@ -10,6 +10,8 @@ class hsm_tb_tests_implied_figures extends hsm_tb_tests_implied;
   localparam int HOT_MD_BEATS        = 3;
   localparam int HOT_TOPS            = 4;
   localparam int NEW_BEST_READS      = 1;
+  localparam int NEW_BEST_ROUNDS     = 3;
+  localparam int NEW_BEST_RUN        = 120;
 
   localparam int DEEP_ORDERS     = 4;
   localparam int DEEP_QUANTITY   = 2000;
@@ -437,49 +439,98 @@ class hsm_tb_tests_implied_figures extends hsm_tb_tests_implied;
   // ==========================================================================
   // Hot strip outright
   // ==========================================================================
-  function void hot_figure_judge(string label, int first, int last);
-    int start = first + SETTLE_COMMANDS;
-    int stop = last - TAIL_COMMANDS;
-    longint worst, cycles, beats = 0, beat_worst = 0, window_beats = 0, model_beats = 0;
-    int commands;
-    real mean, rate;
-    mean = lane_window(label, first, last, -1, worst, commands);
-    if (commands == 0) return;
-    cycles = hsm_tb_lane_log::takes[stop].cycle - hsm_tb_lane_log::takes[start].cycle;
-    for (int i = start; i < stop; i++) begin
-      message_outputs_t seen;
-      if (!outputs_of(hsm_tb_lane_log::takes[i].client_id, seen)) return;
-      beats += seen.md_beats;
-      model_beats += seen.model_md_beats;
-      if (seen.md_beats > beat_worst) beat_worst = seen.md_beats;
+  function void hot_figure_judge(string label, int first[$], int last[$]);
+    longint worst = 0, cycles = 0, beats = 0, beat_worst = 0, window_beats = 0, model_beats = 0;
+    longint cycle_sum = 0;
+    int commands = 0;
+    real rate;
+    foreach (first[w]) begin
+      int start = first[w] + SETTLE_COMMANDS;
+      int stop = last[w] - TAIL_COMMANDS;
+      longint run_worst;
+      int run_commands;
+      void'(lane_window(label, first[w], last[w], -1, run_worst, run_commands));
+      if (run_commands == 0) return;
+      commands += run_commands;
+      if (run_worst > worst) worst = run_worst;
+      cycles += hsm_tb_lane_log::takes[stop].cycle - hsm_tb_lane_log::takes[start].cycle;
+      for (int i = start; i < stop; i++) begin
+        message_outputs_t seen;
+        cycle_sum += take_cost(i);
+        if (!outputs_of(hsm_tb_lane_log::takes[i].client_id, seen)) return;
+        beats += seen.md_beats;
+        model_beats += seen.model_md_beats;
+        if (seen.md_beats > beat_worst) beat_worst = seen.md_beats;
+      end
+      foreach (env.md_monitor.cycles[i])
+        if (env.md_monitor.cycles[i] >= hsm_tb_lane_log::takes[start].cycle &&
+            env.md_monitor.cycles[i] < hsm_tb_lane_log::takes[stop].cycle)
+          window_beats++;
+      check_tops(label, first[w], last[w], HOT_TOPS);
     end
-    foreach (env.md_monitor.cycles[i])
-      if (env.md_monitor.cycles[i] >= hsm_tb_lane_log::takes[start].cycle &&
-          env.md_monitor.cycles[i] < hsm_tb_lane_log::takes[stop].cycle)
-        window_beats++;
     rate = real'(commands) / real'(cycles);
     $display("implied_figure_hot: %s: %0d commands over %0d cycles, %0.1f M messages/s at 600 MHz (target 150), %0.2f lane cycles a command, %0d worst",
-             label, commands, cycles, rate * 600.0, mean, worst);
+             label, commands, cycles, rate * 600.0, real'(cycle_sum) / commands, worst);
     $display("implied_figure_hot: %s: %0.2f market-data beats a message (model %0.2f), %0d worst (bound 3), market-data port %0.1f M beats/s at 600 MHz",
              label, real'(beats) / commands, real'(model_beats) / commands, beat_worst, 600.0 * window_beats / cycles);
-    check_tops(label, first, last, HOT_TOPS);
     expect_true(commands * ORDER_CYCLES >= cycles, $sformatf("%s: %0.1f M/s reaches 150 M/s", label, rate * 600.0));
     expect_true(beat_worst <= HOT_MD_BEATS,
                 $sformatf("%s: at most %0d market-data beats a message (%0d)", label, HOT_MD_BEATS, beat_worst));
   endfunction
 
-  task figure_hot();
-    strip_t strip;
+  // Ticks that the best of B can lie away from its fair price while every
+  // implied top that it sets stays inside its band. The deep books lie two
+  // ticks out, so each top is two ticks and the distance away from its own
+  // fair level.
+  function int new_best_reach(strip_t strip);
+    int members[4] = '{strip.leg_a, strip.leg_c, strip.spread_ab, strip.spread_bc};
+    int reach = 255;
+    foreach (members[m]) begin
+      int level = fair[members[m]] - band_base(members[m]);
+      if (level < reach) reach = level;
+      if (255 - level < reach) reach = 255 - level;
+    end
+    return reach - 3;
+  endfunction
+
+  // Adds that each set a new best of B, bids climbing from reach ticks below
+  // the fair price and asks falling from reach ticks above, then the
+  // cancels that empty B again, oldest first, each behind the best
+  task new_best_round(strip_t strip, int reach, ref int first[$], ref int last[$]);
+    hsm_tb_order placed[$];
+    int price = fair[strip.leg_b];
+    int run_first, run_last;
+    catch_up_clock();
+    for (int i = 0; i < reach; i++) begin
+      void'(rest_order(strip.leg_b, BUY, price - reach + i, traffic.random.range(1, 3)));
+      placed.push_back(newest_order());
+      void'(rest_order(strip.leg_b, SELL, price + reach - i, traffic.random.range(1, 3)));
+      placed.push_back(newest_order());
+    end
+    backlog_run(run_first, run_last);
+    first.push_back(run_first);
+    last.push_back(run_last);
+    catch_up_clock();
+    foreach (placed[k]) void'(cancel_order(placed[k]));
+    settle();
+  endtask
+
+    task figure_hot();
+    strip_t strip, climb;
     hsm_tb_order joined[$];
     int adds = 2400;
     int cancels = 1600;
-    int first[2], last[2];
+    int first[3][$], last[3][$];
+    int run_first, run_last;
+    int reach;
     bit used[int];
     if (!probes_bound()) return;
     start_strips(60);
-    if (!find_strip(0, used, strip)) return;
+    if (!find_strip(0, used, strip) || !find_strip(0, used, climb)) return;
     strip_prices(strip);
+    strip_prices(climb);
     seed_strip(strip, 40);
+    seed_strip(climb, 0);
 
     // Adds joining B's best bid or best ask
     catch_up_clock();
@@ -488,7 +539,9 @@ class hsm_tb_tests_implied_figures extends hsm_tb_tests_implied;
       void'(rest_order(strip.leg_b, side, fair[strip.leg_b] + (side ? 1 : -1), traffic.random.range(1, 3)));
       joined.push_back(newest_order());
     end
-    backlog_run(first[0], last[0]);
+    backlog_run(run_first, run_last);
+    first[0].push_back(run_first);
+    last[0].push_back(run_last);
 
     // Cancels at B's best, never of a seeded order, so no best level empties
     catch_up_clock();
@@ -497,15 +550,28 @@ class hsm_tb_tests_implied_figures extends hsm_tb_tests_implied;
       void'(cancel_order(joined[pick]));
       joined.delete(pick);
     end
-    backlog_run(first[1], last[1]);
+    backlog_run(run_first, run_last);
+    first[1].push_back(run_first);
+    last[1].push_back(run_last);
+
+    // Adds at a new best of the outright of a second strip, whose own book
+    // is empty
+    reach = new_best_reach(climb);
+    expect_true(2 * reach >= NEW_BEST_RUN, $sformatf("new bests over %0d ticks each side, at least %0d adds a run",
+                                                     reach, NEW_BEST_RUN));
+    for (int r = 0; r < NEW_BEST_ROUNDS && 2 * reach >= NEW_BEST_RUN; r++)
+      new_best_round(climb, reach, first[2], last[2]);
 
     finish_check("implied_figure_hot", 400);
     expect_true(rejects() == 0, $sformatf("every command accepted (%0d rejects)", rejects()));
     tally_outputs();
     $display("implied_figure_hot: outright %0d in spreads %0d and %0d, legs %0d and %0d", strip.leg_b, strip.spread_ab,
              strip.spread_bc, strip.leg_a, strip.leg_c);
+    $display("implied_figure_hot: new bests on outright %0d in spreads %0d and %0d, %0d ticks each side",
+             climb.leg_b, climb.spread_ab, climb.spread_bc, reach);
     hot_figure_judge("adds joining a best level", first[0], last[0]);
     hot_figure_judge("cancels at a best level", first[1], last[1]);
+    hot_figure_judge("adds at a new best level", first[2], last[2]);
   endtask
 
   // ==========================================================================

@@ -14,6 +14,9 @@ module hsm_implied_chk
     input logic                        cfg_idle,
     input logic                        go,
     input logic                        tops_start,
+    input logic                        quick_arm,
+    input logic                        quick_start,
+    input logic                        pending,
     input logic                        tops_owns,
     input logic                        tops_done,
     input logic                        tops_fetch,
@@ -45,6 +48,10 @@ module hsm_implied_chk
 
   implied_pair_t pair;
   logic          book_write;
+  logic          step_start;
+
+  // A step starts on the engine's request or on its own once armed
+  assign step_start = tops_start || quick_start;
 
   assign pair = event_implied_pair(tops_evt);
 
@@ -86,13 +93,24 @@ module hsm_implied_chk
   // The step is busy from its tops_start cycle, which may follow the done
   // cycle of the step before
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) tops_start |-> !busy_q || done_q)
+  assert property (@(posedge clk) disable iff (!rst_n) step_start |-> !busy_q || done_q)
   else $error("tops step started while one runs");
 
   // A step without the book ports must not need a fetch
   a_start_no_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n) tops_start && !tops_owns |-> !tops_fetch)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (tops_start && !tops_owns) || quick_start |-> !tops_fetch)
   else $error("tops step without the book ports needs a fetch");
+
+  // One quick step waits at most, and the engine asks for no step meanwhile.
+  // A write in the cycle of the last read may arm the next one.
+  a_quick_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) quick_arm |-> !pending || quick_start)
+  else $error("quick step armed while another waits");
+
+  a_quick_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) tops_start |-> !pending && !quick_arm)
+  else $error("tops step asked for beside a quick step");
 
   // The unit must have seen every write before the step starts. An earlier
   // write that changed nothing the unit keeps is allowed, and settled covers
@@ -108,7 +126,7 @@ module hsm_implied_chk
   end
 
   a_start_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) tops_start |-> !write_seen)
+  assert property (@(posedge clk) disable iff (!rst_n) step_start |-> !write_seen)
   else $error("tops step started over a book write the unit has not seen");
 
   // The engine asks for a step in the cycle after the unit reported settled
@@ -128,7 +146,7 @@ module hsm_implied_chk
   else $error("owned tops step holds the next command");
 
   a_hold_step :
-  assert property (@(posedge clk) disable iff (!rst_n) tops_hold |-> busy)
+  assert property (@(posedge clk) disable iff (!rst_n) tops_hold |-> busy || pending)
   else $error("next command held without a tops step");
 
   a_hold_next :
@@ -140,7 +158,7 @@ module hsm_implied_chk
   logic written;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || tops_start) begin
+    if (!rst_n || step_start) begin
       written <= 1'b0;
     end else if (busy && book_write && !written) begin
       written <= 1'b1;
@@ -148,13 +166,13 @@ module hsm_implied_chk
   end
 
   a_read_unwritten :
-  assert property (@(posedge clk) disable iff (!rst_n) source_read && !tops_start |-> !written)
+  assert property (@(posedge clk) disable iff (!rst_n) source_read && !step_start |-> !written)
   else $error("tops step reads a source after a book write of the next command");
 
-  // A step beside the next command reads its sources first, so the hold
-  // ends before its events do
+  // A step beside the next command reads its sources first, so its hold
+  // ends before its events do. A quick step armed behind it holds on.
   a_hold_first :
-  assert property (@(posedge clk) disable iff (!rst_n) tops_done |-> !tops_hold)
+  assert property (@(posedge clk) disable iff (!rst_n) tops_done |-> !tops_hold || pending)
   else $error("tops step ended while it still holds the next command");
 
   // Book writes while the step reads its sources would change them
@@ -206,12 +224,13 @@ module hsm_implied_chk
   else $error("tops done in a cycle with a fetch");
 
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) tops_done |=> !tops_done && (!busy || tops_start))
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tops_done |=> !tops_done && (!busy || step_start))
   else $error("tops done held");
 
   a_clear_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   marks_clear == (tops_owns ? tops_done : tops_start))
+                   marks_clear == (tops_owns ? tops_done : step_start))
   else $error("marks cleared outside the end of an owned step or the start of another");
 
   // Tops leave in ascending instrument number and bid before ask
@@ -242,7 +261,8 @@ module hsm_implied_chk
   // ==========================================================================
 
   a_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !dirty && !busy && settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   quiet |-> !dirty && !busy && !pending && settled)
   else $error("quiet with pending tops");
 
   // Nothing is marked once a settled unit is idle with dirty low
@@ -286,16 +306,23 @@ module hsm_implied_chk
   // The handshake and state rules again, each as one clocked expression
   // over the registered history above, the form that the proof flow reads
   f_start_idle :
-  assert property (@(posedge clk) !rst_n || !tops_start || !busy_q || done_q);
+  assert property (@(posedge clk) !rst_n || !step_start || !busy_q || done_q);
 
   f_start_settled :
-  assert property (@(posedge clk) !rst_n || !tops_start || !write_seen);
+  assert property (@(posedge clk) !rst_n || !step_start || !write_seen);
 
   f_start_flag :
   assert property (@(posedge clk) !rst_n || !tops_start || settled_q);
 
   f_start_no_fetch :
-  assert property (@(posedge clk) !rst_n || !tops_start || tops_owns || !tops_fetch);
+  assert property (@(posedge clk)
+                   !rst_n || !step_start || (tops_owns && !quick_start) || !tops_fetch);
+
+  f_quick_arm :
+  assert property (@(posedge clk) !rst_n || !quick_arm || !pending || quick_start);
+
+  f_quick_alone :
+  assert property (@(posedge clk) !rst_n || !tops_start || (!pending && !quick_arm));
 
   f_owned :
   assert property (@(posedge clk) !rst_n || !busy || !busy_q || done_q || (tops_owns == owns_q));
@@ -304,10 +331,10 @@ module hsm_implied_chk
   assert property (@(posedge clk) !rst_n || !tops_owns || tops_start || !tops_hold);
 
   f_hold_step :
-  assert property (@(posedge clk) !rst_n || !tops_hold || busy);
+  assert property (@(posedge clk) !rst_n || !tops_hold || busy || pending);
 
   f_hold_first :
-  assert property (@(posedge clk) !rst_n || !tops_done || !tops_hold);
+  assert property (@(posedge clk) !rst_n || !tops_done || !tops_hold || pending);
 
   f_no_book_write :
   assert property (@(posedge clk) !rst_n || !((busy && tops_owns) || tops_hold) || !book_write);
@@ -328,15 +355,15 @@ module hsm_implied_chk
   assert property (@(posedge clk) !rst_n || !tops_hold_next || tops_hold);
 
   f_read_unwritten :
-  assert property (@(posedge clk) !rst_n || !source_read || tops_start || !written);
+  assert property (@(posedge clk) !rst_n || !source_read || step_start || !written);
 
   f_done_once :
-  assert property (@(posedge clk) !rst_n || !done_q || (!tops_done && (!busy || tops_start)));
+  assert property (@(posedge clk) !rst_n || !done_q || (!tops_done && (!busy || step_start)));
 
   f_clear :
-  assert property (@(posedge clk) !rst_n || (marks_clear == (tops_owns ? tops_done : tops_start)));
+  assert property (@(posedge clk) !rst_n || (marks_clear == (tops_owns ? tops_done : step_start)));
 
   f_quiet :
-  assert property (@(posedge clk) !rst_n || !quiet || (!dirty && !busy && settled));
+  assert property (@(posedge clk) !rst_n || !quiet || (!dirty && !busy && !pending && settled));
 
 endmodule

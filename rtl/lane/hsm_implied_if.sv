@@ -47,7 +47,10 @@ interface hsm_implied_if;
   // beside the next command, which must not write the book while tops_hold
   // is high, nor in the next cycle while tops_hold_next is high. go allows
   // the events and the done cycle. tops_owed keeps the unit from reporting
-  // quiet while events wait behind a step.
+  // quiet while events wait behind a step. quick_arm asks for a quick step
+  // over the relations of quick_instr in the cycle of the last book write
+  // of a message that changed only that book, and holds the next command
+  // like a step beside it.
   logic                              go;
   logic                              tops_start;
   logic                              tops_owns;
@@ -56,6 +59,8 @@ interface hsm_implied_if;
   logic                              tops_hold;
   logic                              tops_hold_next;
   logic                              tops_owed;
+  logic                              quick_arm;
+  logic        [  LOCAL_INSTR_W-1:0] quick_instr;
   logic                              tops_emit;
   event_t                            tops_evt;
   logic                              fetch_read;
@@ -87,6 +92,8 @@ interface hsm_implied_if;
       output tops_hold,
       output tops_hold_next,
       input tops_owed,
+      input quick_arm,
+      input quick_instr,
       output tops_emit,
       output tops_evt,
       output fetch_read,
@@ -114,6 +121,8 @@ interface hsm_implied_if;
       input tops_hold,
       input tops_hold_next,
       output tops_owed,
+      output quick_arm,
+      output quick_instr,
       input tops_emit,
       input tops_evt,
       input fetch_read,

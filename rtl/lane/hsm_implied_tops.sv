@@ -15,6 +15,8 @@ module hsm_implied_tops
     input  logic                       go,
     input  logic                       tops_start,
     input  logic                       tops_owns,
+    input  logic                       quick_arm,
+    input  logic   [LOCAL_INSTR_W-1:0] quick_instr,
     output logic                       tops_done,
     output logic                       tops_fetch,
     output logic                       tops_hold,
@@ -40,6 +42,7 @@ module hsm_implied_tops
     input  logic                       best_known        [SLOTS][    2],
     input  logic                       total_known       [SLOTS][    2],
     input  logic   [      TOTAL_W-1:0] total             [SLOTS][    2],
+    input  logic                       link_valid        [SLOTS][LINKS],
     input  logic                       link_front        [SLOTS][LINKS],
     input  logic   [ SLOT_INDEX_W-1:0] link_a_slot       [SLOTS][LINKS],
     input  logic   [ SLOT_INDEX_W-1:0] link_b_slot       [SLOTS][LINKS],
@@ -54,7 +57,9 @@ module hsm_implied_tops
 
   localparam int SIDES = 2 * SLOTS;
   localparam int SIDE_INDEX_W = SLOT_INDEX_W + 1;
-  localparam int QUEUE_DEPTH = 8;
+  localparam int QUEUE_DEPTH = 16;
+  localparam int LANES = 2;
+  localparam int TOPS_READ = 2 * LANES;
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int COUNT_W = QUEUE_W + 1;
 
@@ -73,6 +78,8 @@ module hsm_implied_tops
   logic        idle_load;
   logic        read_over;
   logic        owned;
+  logic        quick_pend;
+  logic        quick_start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -89,9 +96,9 @@ module hsm_implied_tops
   // running step reads no more. This relies on the command engine starting
   // the step only once the unit has seen every book change, when marks and
   // known flags no longer move.
-  assign starting  = (state == T_IDLE) && tops_start;
+  assign starting  = (state == T_IDLE) && (tops_start || quick_start);
   assign idle_load = ((state == T_IDLE) && !starting) || read_over;
-  assign busy      = (state != T_IDLE) || starting;
+  assign busy      = (state != T_IDLE) || starting || quick_pend;
 
   // Only an owned step fetches, so only its cycles steer the best bus. The
   // ownership is kept in a flop from the start, because tops_owns arrives
@@ -99,8 +106,8 @@ module hsm_implied_tops
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owned <= 1'b0;
-    end else if (starting && (owned != tops_owns)) begin
-      owned <= tops_owns;
+    end else if (starting && (owned != (tops_owns && !quick_start))) begin
+      owned <= tops_owns && !quick_start;
     end
   end
 
@@ -160,7 +167,7 @@ module hsm_implied_tops
   logic [LOCAL_INSTR_W-1:0] pool_instr[2];
   logic [      LEVEL_W-1:0] pool_level[2];
 
-  assign pool[POOL_IDLE] = need;
+  assign pool[POOL_IDLE] = quick_pend ? '0 : need;
   assign pool[POOL_STEP] = fetch_left;
   assign fetch_pool      = idle_load ? pool[POOL_IDLE] : pool[POOL_STEP];
 
@@ -296,28 +303,133 @@ module hsm_implied_tops
   assign fetch_read         = fetch_issue && (fetch_known || issue_value.valid);
 
   // ==========================================================================
+  // Quick step
+  // ==========================================================================
+
+  // A message that changed only the book of quick_instr reads the slots of
+  // that instrument's relations, which are the only tops it can change. The
+  // slot list is formed from the relation copy while the command runs and
+  // kept at quick_arm, the cycle of the message's last book write. The step
+  // then starts without waiting for the marks, two cycles after the write,
+  // when the copies hold it.
+  localparam int TARGETS = 2 * LINKS;
+
+  logic                    target_valid   [TARGETS];
+  logic [SLOT_INDEX_W-1:0] target_slot    [TARGETS];
+  logic                    target_valid_n [TARGETS];
+  logic [SLOT_INDEX_W-1:0] target_slot_n  [TARGETS];
+  logic [       SLOTS-1:0] target_hot;
+  logic [       SLOTS-1:0] quick_rank;
+  logic [       SLOTS-1:0] quick_rank_n;
+  logic [       SLOTS-1:0] quick_pool;
+  logic                    quick_waited;
+
+  always_comb begin
+    for (int k = 0; k < TARGETS; k++) begin
+      target_valid_n[k] = 1'b0;
+      target_slot_n[k]  = '0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_used[s] && (slot_local[s] == quick_instr)) begin
+        for (int j = 0; j < LINKS; j++) begin
+          target_valid_n[2*j]   = target_valid_n[2*j] | link_valid[s][j];
+          target_valid_n[2*j+1] = target_valid_n[2*j+1] | link_valid[s][j];
+          target_slot_n[2*j]    = target_slot_n[2*j] | link_a_slot[s][j];
+          target_slot_n[2*j+1]  = target_slot_n[2*j+1] | link_b_slot[s][j];
+        end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < TARGETS; k++) begin : g_target
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        target_valid[k] <= 1'b0;
+        target_slot[k]  <= '0;
+      end else if ((target_valid[k] != target_valid_n[k]) ||
+                   (target_slot[k] != target_slot_n[k])) begin
+        target_valid[k] <= target_valid_n[k];
+        target_slot[k]  <= target_valid_n[k] ? target_slot_n[k] : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    target_hot = '0;
+    for (int k = 0; k < TARGETS; k++) begin
+      if (target_valid[k]) begin
+        target_hot = target_hot | (SLOTS'(1) << target_slot[k]);
+      end
+    end
+  end
+
+  // Ranks of the listed slots, as the marks give them
+  always_comb begin
+    quick_rank_n = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (target_hot[s] && slot_used[s]) begin
+        quick_rank_n = quick_rank_n | (SLOTS'(1) << rank[s]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quick_rank <= '0;
+    end else if (quick_rank != quick_rank_n) begin
+      quick_rank <= quick_rank_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (quick_arm) begin
+      quick_pool <= quick_rank;
+    end
+  end
+
+  // The pick of the cycle before the start must come from the kept list, so
+  // the step starts once the request has waited a cycle and the unit is idle
+  assign quick_start = quick_pend && quick_waited && (state == T_IDLE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quick_pend <= 1'b0;
+    end else if (quick_arm || quick_start) begin
+      quick_pend <= quick_arm;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quick_waited <= 1'b0;
+    end else if (quick_waited != (quick_pend && !quick_start)) begin
+      quick_waited <= quick_pend && !quick_start;
+    end
+  end
+
+  // ==========================================================================
   // Slot pick
   // ==========================================================================
 
   // The marked slots are kept by rank, the position of the slot's instrument
-  // number among the used slots, and the lowest rank left is the head. The
-  // head is read in the cycle after its pick, and the next pick leaves the
-  // head out.
+  // number among the used slots, and the two lowest ranks left are the
+  // heads. The heads are read together in the cycle after their pick, and
+  // the next pick leaves them out.
+  localparam int COUNT_SAT_W = 3;
+
   logic [       SLOTS-1:0] rank_hot    [SLOTS];
   logic [SLOT_INDEX_W-1:0] rank_slot   [SLOTS];
   logic [       SLOTS-1:0] marked_rank;
   logic [       SLOTS-1:0] remaining;
-  logic [       SLOTS-1:0] pick_hot;
-  logic [       SLOTS-1:0] pick_pool;
-  logic                    pick_found;
-  logic [SLOT_INDEX_W-1:0] pick_slot;
+  logic                    few;
   logic [       SLOTS-1:0] rank_pool   [    2];
-  logic                    rank_found  [    2];
-  logic [       SLOTS-1:0] rank_first  [    2];
-  logic [SLOT_INDEX_W-1:0] first_slot  [    2];
+  logic                    pick_found  [    2] [LANES];
+  logic [SLOT_INDEX_W-1:0] pick_slot   [    2] [LANES];
+  logic [       SLOTS-1:0] pick_rest   [    2];
+  logic                    pick_few    [    2];
   logic                    pick_load;
-  logic                    head_valid;
-  logic [SLOT_INDEX_W-1:0] head_slot;
+  logic                    head_valid  [LANES];
+  logic [SLOT_INDEX_W-1:0] head_slot   [LANES];
   logic                    piping;
   logic                    advance;
   logic                    queue_room;
@@ -356,83 +468,110 @@ module hsm_implied_tops
     assign rank_slot[r] = taken ? slot : '1;
   end
 
-  // Idle and step picks are formed side by side, as the fetches are. The
-  // lowest rank is taken as a one-hot vector, which selects its slot
-  // without an index.
-  assign rank_pool[POOL_IDLE] = marked_rank;
+  // Idle and step picks are formed side by side, as the fetches are. Each
+  // rank counts the pooled ranks below it, saturated at four, in a prefix
+  // tree. Counts 0 and 1 are the two heads, each a one-hot vector that
+  // selects its slot without an index, and count 4 tells whether more than
+  // two ranks stay for later cycles.
+  assign rank_pool[POOL_IDLE] = quick_pend ? quick_pool : marked_rank;
   assign rank_pool[POOL_STEP] = remaining;
 
-  for (genvar p = 0; p < 2; p++) begin : g_pick
-    logic [SLOTS-1:0] lower[$clog2(SLOTS)+1];
+  function automatic logic [COUNT_SAT_W-1:0] count_sum(logic [COUNT_SAT_W-1:0] first,
+                                                       logic [COUNT_SAT_W-1:0] second);
+    logic [COUNT_SAT_W:0] sum;
+    sum = {1'b0, first} + {1'b0, second};
+    return (sum > (COUNT_SAT_W + 1)'(4)) ? COUNT_SAT_W'(4) : sum[COUNT_SAT_W-1:0];
+  endfunction
 
-    // Ranks below each rank, as a prefix tree
-    assign lower[0] = rank_pool[p] << 1;
-    for (genvar l = 0; l < $clog2(SLOTS); l++) begin : g_level
-      assign lower[l+1] = lower[l] | (lower[l] << (1 << l));
+  for (genvar p = 0; p < 2; p++) begin : g_pick
+    localparam int LEVELS = $clog2(SLOTS);
+
+    logic [COUNT_SAT_W-1:0] below[LEVELS+1][SLOTS]  /*verilator split_var*/;
+    logic [      SLOTS-1:0] rank_head[LANES];
+    logic [      SLOTS-1:0] beyond;
+
+    for (genvar r = 0; r < SLOTS; r++) begin : g_first
+      if (r == 0) begin : g_low
+        assign below[0][r] = '0;
+      end else begin : g_up
+        assign below[0][r] = COUNT_SAT_W'(rank_pool[p][r-1]);
+      end
     end
 
-    assign rank_first[p] = rank_pool[p] & ~lower[$clog2(SLOTS)];
-    assign rank_found[p] = rank_pool[p] != '0;
-
-    always_comb begin
-      first_slot[p] = '0;
-      for (int r = 0; r < SLOTS; r++) begin
-        if (rank_first[p][r]) begin
-          first_slot[p] = first_slot[p] | rank_slot[r];
+    for (genvar l = 0; l < LEVELS; l++) begin : g_level
+      for (genvar r = 0; r < SLOTS; r++) begin : g_node
+        if (r < (1 << l)) begin : g_keep
+          assign below[l+1][r] = below[l][r];
+        end else begin : g_add
+          assign below[l+1][r] = count_sum(below[l][r], below[l][r-(1<<l)]);
         end
       end
     end
-  end
 
-  assign pick_pool  = idle_load ? rank_pool[POOL_IDLE] : rank_pool[POOL_STEP];
-  assign pick_found = idle_load ? rank_found[POOL_IDLE] : rank_found[POOL_STEP];
-  assign pick_slot  = idle_load ? first_slot[POOL_IDLE] : first_slot[POOL_STEP];
-  assign pick_hot   = idle_load ? rank_first[POOL_IDLE] : rank_first[POOL_STEP];
+    for (genvar r = 0; r < SLOTS; r++) begin : g_class
+      for (genvar k = 0; k < LANES; k++) begin : g_head
+        assign rank_head[k][r] = rank_pool[p][r] && (below[LEVELS][r] == COUNT_SAT_W'(k));
+      end
+      assign pick_rest[p][r] = rank_pool[p][r] && (below[LEVELS][r] >= COUNT_SAT_W'(LANES));
+      assign beyond[r]       = rank_pool[p][r] && (below[LEVELS][r] == COUNT_SAT_W'(4));
+    end
+
+    for (genvar k = 0; k < LANES; k++) begin : g_head_lane
+      assign pick_found[p][k] = rank_head[k] != '0;
+
+      always_comb begin
+        pick_slot[p][k] = '0;
+        for (int r = 0; r < SLOTS; r++) begin
+          if (rank_head[k][r]) begin
+            pick_slot[p][k] = pick_slot[p][k] | rank_slot[r];
+          end
+        end
+      end
+    end
+
+    // At most two ranks stay after the heads
+    assign pick_few[p] = beyond == '0;
+  end
 
   assign piping    = ((state == T_PICK) && !read_over) || (starting && !fetch_valid);
-  assign advance   = piping && head_valid && queue_room;
-  assign pick_load = (idle_load && (pick_found || head_valid)) || advance;
+  assign advance   = piping && head_valid[0] && queue_room;
+  assign pick_load = (idle_load && (pick_found[POOL_IDLE][0] || head_valid[0])) || advance;
 
   // A step without tops_owns holds the book writes of the next command until
-  // its last slot is read, which may be in the cycle of the write, because a
-  // write reaches the totals and copies a cycle later. The source registers
-  // captured by then are all that the later stages use. tops_hold_next
-  // frees a write of the next cycle one cycle earlier, when at most two
-  // reads are left and the tops queue has room for both, so that neither
-  // can wait.
+  // its last slots are read, which may be in the cycle of the write, because
+  // a write reaches the totals and copies a cycle later. The source
+  // registers captured by then are all that the later stages use.
+  // tops_hold_next frees a write of the next cycle one cycle earlier, when
+  // the next read is the last and the tops queue has room for both, so
+  // neither read can wait.
   logic last_read;
   logic last_two;
-  logic tree_any  [2*SLOTS];
-  logic tree_many [2*SLOTS];
-
-  for (genvar i = 0; i < SLOTS; i++) begin : g_one_leaf
-    assign tree_any[SLOTS+i]  = remaining[i];
-    assign tree_many[SLOTS+i] = 1'b0;
-  end
-
-  for (genvar n = 1; n < SLOTS; n++) begin : g_one_node
-    assign tree_any[n]  = tree_any[2*n] || tree_any[2*n+1];
-    assign tree_many[n] = tree_many[2*n] || tree_many[2*n+1] || (tree_any[2*n] && tree_any[2*n+1]);
-  end
-
-  assign tree_any[0] = 1'b0;
-  assign tree_many[0] = 1'b0;
 
   assign last_read = advance && (remaining == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       remaining  <= '0;
-      head_valid <= 1'b0;
+      few        <= 1'b1;
+      head_valid <= '{default: 1'b0};
     end else if (pick_load) begin
-      remaining  <= pick_pool & ~pick_hot;
-      head_valid <= pick_found;
+      remaining  <= idle_load ? pick_rest[POOL_IDLE] : pick_rest[POOL_STEP];
+      few        <= idle_load ? pick_few[POOL_IDLE] : pick_few[POOL_STEP];
+      for (int k = 0; k < LANES; k++) begin
+        head_valid[k] <= idle_load ? pick_found[POOL_IDLE][k] : pick_found[POOL_STEP][k];
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (pick_load && pick_found) begin
-      head_slot <= pick_slot;
+  for (genvar k = 0; k < LANES; k++) begin : g_head_slot
+    logic found;
+
+    assign found = idle_load ? pick_found[POOL_IDLE][k] : pick_found[POOL_STEP][k];
+
+    always_ff @(posedge clk) begin
+      if (pick_load && found) begin
+        head_slot[k] <= idle_load ? pick_slot[POOL_IDLE][k] : pick_slot[POOL_STEP][k];
+      end
     end
   end
 
@@ -445,52 +584,6 @@ module hsm_implied_tops
     logic [LEVEL_W-1:0] level;
     logic [TOTAL_W-1:0] quantity;
   } top_value_t;
-
-  // Source totals of the head, both sides and both relations
-  logic                    source_valid;
-  logic [SLOT_INDEX_W-1:0] source_slot;
-  logic                    source_ok    [LINKS][2];
-  logic [     LEVEL_W-1:0] source_level [LINKS][2];
-  logic [     TOTAL_W-1:0] source_qty_a [LINKS][2];
-  logic [     TOTAL_W-1:0] source_qty_b [LINKS][2];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      source_valid <= 1'b0;
-    end else if (source_valid != advance) begin
-      source_valid <= advance;
-    end
-  end
-
-  // Source B is on the target side for a front leg, else on the other side
-  logic [TOTAL_W-1:0] head_a_total[LINKS] [2];
-  logic [TOTAL_W-1:0] head_b_total[LINKS] [2];
-  logic               head_front  [LINKS];
-
-  for (genvar j = 0; j < LINKS; j++) begin : g_head
-    assign head_a_total[j] = total[link_a_slot[head_slot][j]];
-    assign head_b_total[j] = total[link_b_slot[head_slot][j]];
-    assign head_front[j]   = link_front[head_slot][j];
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      source_slot <= head_slot;
-      for (int j = 0; j < LINKS; j++) begin
-        for (int d = 0; d < 2; d++) begin
-          source_ok[j][d]    <= link_ok[head_slot][j][d];
-          source_level[j][d] <= link_level[head_slot][j][d];
-          source_qty_a[j][d] <= head_a_total[j][d];
-          source_qty_b[j][d] <= head_b_total[j][head_front[j]?d : 1-d];
-        end
-      end
-    end
-  end
-
-  // Better price of two relations, quantities summed at equal price. The
-  // four sums of the smaller totals are formed beside their compares, to
-  // keep the sum out of the compare path.
-  top_value_t top_next[2];
 
   // Sum of two totals with the carries of a prefix tree. Synthesis builds a
   // written '+' here as a ripple chain, which misses the clock before repair.
@@ -510,81 +603,147 @@ module hsm_implied_tops
     return half_sum ^ (carry_out << 1);
   endfunction
 
-  for (genvar d = 0; d < 2; d++) begin : g_top
-    logic               a_less        [LINKS];
-    logic [TOTAL_W-1:0] link_qty      [LINKS];
-    logic [TOTAL_W-1:0] both_qty      [    2] [2];
-    logic               second_better;
+  logic                                 source_valid   [LANES];
+  logic                                 top_valid      [LANES];
+  logic                                 top_changed    [LANES] [2];
+  top_value_t                           top_value      [LANES] [2];
+  logic                [   INSTR_W-1:0] top_instrument [LANES];
+  logic                [SLOT_INDEX_W-1:0] top_slot     [LANES];
+  top_value_t                           last           [SLOTS] [2];
+  logic                                 source_any;
 
-    for (genvar j = 0; j < LINKS; j++) begin : g_link
-      assign a_less[j]   = source_qty_a[j][d] < source_qty_b[j][d];
-      assign link_qty[j] = a_less[j] ? source_qty_a[j][d] : source_qty_b[j][d];
-    end
+  // Each read lane takes one head: the source totals, both sides and both
+  // relations, then the tops and the last published ones
+  for (genvar k = 0; k < LANES; k++) begin : g_read_lane
+    logic                    source_slot_valid;
+    logic [SLOT_INDEX_W-1:0] source_slot;
+    logic                    source_ok    [LINKS][2];
+    logic [     LEVEL_W-1:0] source_level [LINKS][2];
+    logic [     TOTAL_W-1:0] source_qty_a [LINKS][2];
+    logic [     TOTAL_W-1:0] source_qty_b [LINKS][2];
+    logic                    read_here;
 
-    assign both_qty[0][0] = total_sum(source_qty_b[0][d], source_qty_b[1][d]);
-    assign both_qty[0][1] = total_sum(source_qty_b[0][d], source_qty_a[1][d]);
-    assign both_qty[1][0] = total_sum(source_qty_a[0][d], source_qty_b[1][d]);
-    assign both_qty[1][1] = total_sum(source_qty_a[0][d], source_qty_a[1][d]);
+    assign read_here = advance && head_valid[k];
 
-    assign second_better = (d == SIDE_BUY) ? (source_level[1][d] > source_level[0][d]) :
-        (source_level[1][d] < source_level[0][d]);
-
-    always_comb begin
-      top_next[d] = '0;
-      if (source_ok[0][d] && source_ok[1][d] && (source_level[0][d] == source_level[1][d])) begin
-        top_next[d] = '{
-            exists: 1'b1,
-            level: source_level[0][d],
-            quantity: both_qty[a_less[0]][a_less[1]]
-        };
-      end else if (source_ok[1][d] && (!source_ok[0][d] || second_better)) begin
-        top_next[d] = '{exists: 1'b1, level: source_level[1][d], quantity: link_qty[1]};
-      end else if (source_ok[0][d]) begin
-        top_next[d] = '{exists: 1'b1, level: source_level[0][d], quantity: link_qty[0]};
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        source_slot_valid <= 1'b0;
+      end else if (source_slot_valid != read_here) begin
+        source_slot_valid <= read_here;
       end
     end
-  end
 
-  // Tops and the last published ones. A slot is read once a step, so the
-  // last top read here is never the one written in the same cycle.
-  logic                          top_valid;
-  logic       [SLOT_INDEX_W-1:0] top_slot;
-  logic       [     INSTR_W-1:0] top_instrument;
-  top_value_t                    top_value      [    2];
-  top_value_t                    top_last       [    2];
-  top_value_t                    last           [SLOTS] [2];
-  logic                          top_changed    [    2];
+    assign source_valid[k] = source_slot_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      top_valid <= 1'b0;
-    end else if (top_valid != source_valid) begin
-      top_valid <= source_valid;
+    // Source B is on the target side for a front leg, else on the other side
+    logic [TOTAL_W-1:0] head_a_total[LINKS] [2];
+    logic [TOTAL_W-1:0] head_b_total[LINKS] [2];
+    logic               head_front  [LINKS];
+
+    for (genvar j = 0; j < LINKS; j++) begin : g_head
+      assign head_a_total[j] = total[link_a_slot[head_slot[k]][j]];
+      assign head_b_total[j] = total[link_b_slot[head_slot[k]][j]];
+      assign head_front[j]   = link_front[head_slot[k]][j];
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (source_valid) begin
-      top_slot       <= source_slot;
-      top_instrument <= slot_instrument[source_slot];
-      for (int d = 0; d < 2; d++) begin
-        top_value[d] <= top_next[d];
-        top_last[d]  <= last[source_slot][d];
+    always_ff @(posedge clk) begin
+      if (read_here) begin
+        source_slot <= head_slot[k];
+        for (int j = 0; j < LINKS; j++) begin
+          for (int d = 0; d < 2; d++) begin
+            source_ok[j][d]    <= link_ok[head_slot[k]][j][d];
+            source_level[j][d] <= link_level[head_slot[k]][j][d];
+            source_qty_a[j][d] <= head_a_total[j][d];
+            source_qty_b[j][d] <= head_b_total[j][head_front[j]?d : 1-d];
+          end
+        end
       end
     end
+
+    // Better price of two relations, quantities summed at equal price. The
+    // four sums of the smaller totals are formed beside their compares, to
+    // keep the sum out of the compare path.
+    top_value_t top_next[2];
+
+    for (genvar d = 0; d < 2; d++) begin : g_top
+      logic               a_less        [LINKS];
+      logic [TOTAL_W-1:0] link_qty      [LINKS];
+      logic [TOTAL_W-1:0] both_qty      [    2] [2];
+      logic               second_better;
+
+      for (genvar j = 0; j < LINKS; j++) begin : g_link
+        assign a_less[j]   = source_qty_a[j][d] < source_qty_b[j][d];
+        assign link_qty[j] = a_less[j] ? source_qty_a[j][d] : source_qty_b[j][d];
+      end
+
+      assign both_qty[0][0] = total_sum(source_qty_b[0][d], source_qty_b[1][d]);
+      assign both_qty[0][1] = total_sum(source_qty_b[0][d], source_qty_a[1][d]);
+      assign both_qty[1][0] = total_sum(source_qty_a[0][d], source_qty_b[1][d]);
+      assign both_qty[1][1] = total_sum(source_qty_a[0][d], source_qty_a[1][d]);
+
+      assign second_better = (d == SIDE_BUY) ? (source_level[1][d] > source_level[0][d]) :
+          (source_level[1][d] < source_level[0][d]);
+
+      always_comb begin
+        top_next[d] = '0;
+        if (source_ok[0][d] && source_ok[1][d] && (source_level[0][d] == source_level[1][d])) begin
+          top_next[d] = '{
+              exists: 1'b1,
+              level: source_level[0][d],
+              quantity: both_qty[a_less[0]][a_less[1]]
+          };
+        end else if (source_ok[1][d] && (!source_ok[0][d] || second_better)) begin
+          top_next[d] = '{exists: 1'b1, level: source_level[1][d], quantity: link_qty[1]};
+        end else if (source_ok[0][d]) begin
+          top_next[d] = '{exists: 1'b1, level: source_level[0][d], quantity: link_qty[0]};
+        end
+      end
+    end
+
+    // Tops and the last published ones. A slot is read once a step and the
+    // two lanes read different slots, so the last top read here is never
+    // the one written in the same cycle.
+    top_value_t top_last[2];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        top_valid[k] <= 1'b0;
+      end else if (top_valid[k] != source_slot_valid) begin
+        top_valid[k] <= source_slot_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (source_slot_valid) begin
+        top_slot[k]       <= source_slot;
+        top_instrument[k] <= slot_instrument[source_slot];
+        for (int d = 0; d < 2; d++) begin
+          top_value[k][d] <= top_next[d];
+          top_last[d]     <= last[source_slot][d];
+        end
+      end
+    end
+
+    for (genvar d = 0; d < 2; d++) begin : g_changed
+      assign top_changed[k][d] = top_valid[k] && (top_value[k][d] != top_last[d]);
+    end
   end
 
-  for (genvar d = 0; d < 2; d++) begin : g_changed
-    assign top_changed[d] = top_valid && (top_value[d] != top_last[d]);
-  end
+  assign source_any = source_valid[0] || source_valid[1];
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_last
     for (genvar d = 0; d < 2; d++) begin : g_side
+      logic first_here;
+      logic second_here;
+
+      assign first_here  = top_changed[0][d] && (top_slot[0] == SLOT_INDEX_W'(s));
+      assign second_here = top_changed[1][d] && (top_slot[1] == SLOT_INDEX_W'(s));
+
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           last[s][d] <= '0;
-        end else if (slot_init[s] || (top_changed[d] && (top_slot == SLOT_INDEX_W'(s)))) begin
-          last[s][d] <= slot_init[s] ? '0 : top_value[d];
+        end else if (slot_init[s] || first_here || second_here) begin
+          last[s][d] <= slot_init[s] ? '0 : first_here ? top_value[0][d] : top_value[1][d];
         end
       end
     end
@@ -594,41 +753,59 @@ module hsm_implied_tops
   // Event queue
   // ==========================================================================
 
-  // The changed tops of a slot are paired with the queued ones and leave in
-  // the same cycle when go allows. The rest wait in the queue. A new head
-  // is read only while the queue has room for every top in flight.
+  // The changed tops of both lanes, in rank order and bid before ask, are
+  // paired with the queued ones and leave in the same cycle when go allows.
+  // The rest wait in the queue. New heads are read only while the queue has
+  // room for every top in flight.
   implied_top_t                queue       [QUEUE_DEPTH];
   logic          [QUEUE_W-1:0] queue_head;
   logic          [QUEUE_W-1:0] queue_tail;
   logic          [COUNT_W-1:0] queue_count;
-  implied_top_t                new_top     [          2];
-  implied_top_t                new_first;
-  logic          [        1:0] new_count;
+  implied_top_t                new_top     [TOPS_READ];
+  logic                        new_changed [TOPS_READ];
+  implied_top_t                new_list    [TOPS_READ];
+  logic          [        2:0] new_count;
   logic          [COUNT_W-1:0] available;
   logic          [COUNT_W-1:0] in_flight;
   logic                        finishing;
   logic          [        1:0] pop_count;
   logic          [        1:0] pop_queue;
   logic          [        1:0] pop_new;
-  logic          [        1:0] push_count;
+  logic          [        2:0] push_count;
   implied_pair_t               pair;
 
-  for (genvar d = 0; d < 2; d++) begin : g_new
-    assign new_top[d] = '{
-            quantity: top_value[d].quantity,
-            level: top_value[d].level,
-            exists: top_value[d].exists,
-            side: 1'(d),
-            instrument: top_instrument
-        };
+  for (genvar k = 0; k < LANES; k++) begin : g_new_lane
+    for (genvar d = 0; d < 2; d++) begin : g_new
+      assign new_top[2*k+d] = '{
+              quantity: top_value[k][d].quantity,
+              level: top_value[k][d].level,
+              exists: top_value[k][d].exists,
+              side: 1'(d),
+              instrument: top_instrument[k]
+          };
+      assign new_changed[2*k+d] = top_changed[k][d];
+    end
   end
 
-  assign new_first  = top_changed[SIDE_BUY] ? new_top[SIDE_BUY] : new_top[SIDE_SELL];
-  assign new_count  = 2'(top_changed[SIDE_BUY]) + 2'(top_changed[SIDE_SELL]);
-  assign available  = queue_count + COUNT_W'(new_count);
-  assign finishing  = (state == T_PICK) && (read_over || !head_valid) && !source_valid;
-  assign in_flight  = COUNT_W'({source_valid, 1'b0}) + COUNT_W'({top_valid, 1'b0});
-  assign queue_room = (queue_count + in_flight) <= COUNT_W'(QUEUE_DEPTH - 2);
+  // Changed tops packed to the front
+  always_comb begin
+    new_count = '0;
+    for (int i = 0; i < TOPS_READ; i++) begin
+      new_list[i] = '0;
+    end
+    for (int i = 0; i < TOPS_READ; i++) begin
+      if (new_changed[i]) begin
+        new_list[new_count[1:0]] = new_top[i];
+        new_count = new_count + 3'd1;
+      end
+    end
+  end
+
+  assign available = queue_count + COUNT_W'(new_count);
+  assign finishing = (state == T_PICK) && (read_over || !head_valid[0]) && !source_any;
+  assign in_flight = COUNT_W'({source_valid[0], 1'b0}) + COUNT_W'({source_valid[1], 1'b0}) +
+      COUNT_W'({top_valid[0], 1'b0}) + COUNT_W'({top_valid[1], 1'b0});
+  assign queue_room = (queue_count + in_flight) <= COUNT_W'(QUEUE_DEPTH - TOPS_READ);
 
   always_comb begin
     pop_count = 2'd0;
@@ -641,15 +818,14 @@ module hsm_implied_tops
     end
     pop_queue  = (queue_count >= COUNT_W'(pop_count)) ? pop_count : queue_count[1:0];
     pop_new    = pop_count - pop_queue;
-    push_count = new_count - pop_new;
+    push_count = new_count - 3'(pop_new);
   end
 
   always_ff @(posedge clk) begin
-    if (push_count != 2'd0) begin
-      queue[queue_tail] <= (pop_new == 2'd0) ? new_first : new_top[SIDE_SELL];
-    end
-    if (push_count == 2'd2) begin
-      queue[queue_tail+QUEUE_W'(1)] <= new_top[SIDE_SELL];
+    for (int i = 0; i < TOPS_READ; i++) begin
+      if (3'(i) < push_count) begin
+        queue[queue_tail+QUEUE_W'(i)] <= new_list[2'(i)+pop_new];
+      end
     end
   end
 
@@ -658,7 +834,7 @@ module hsm_implied_tops
       queue_head  <= '0;
       queue_tail  <= '0;
       queue_count <= '0;
-    end else if ((push_count != 2'd0) || (pop_queue != 2'd0)) begin
+    end else if ((push_count != 3'd0) || (pop_queue != 2'd0)) begin
       queue_head  <= queue_head + QUEUE_W'(pop_queue);
       queue_tail  <= queue_tail + QUEUE_W'(push_count);
       queue_count <= queue_count + COUNT_W'(push_count) - COUNT_W'(pop_queue);
@@ -667,15 +843,15 @@ module hsm_implied_tops
 
   always_comb begin
     pair       = '0;
-    pair.first = (queue_count != '0) ? queue[queue_head] : new_first;
+    pair.first = (queue_count != '0) ? queue[queue_head] : new_list[0];
     if (pop_count == 2'd2) begin
       pair.two = 1'b1;
       if (queue_count >= COUNT_W'(2)) begin
         pair.second = queue[queue_head+QUEUE_W'(1)];
       end else if (queue_count == COUNT_W'(1)) begin
-        pair.second = new_first;
+        pair.second = new_list[0];
       end else begin
-        pair.second = new_top[SIDE_SELL];
+        pair.second = new_list[1];
       end
     end
   end
@@ -687,24 +863,41 @@ module hsm_implied_tops
   // Step control
   // ==========================================================================
 
-  assign last_two = !read_over && head_valid && !tree_many[1] &&
-      ((queue_count + in_flight) <= COUNT_W'(QUEUE_DEPTH - 4));
-  // Both holds are high in every start cycle, when the next command cannot
-  // write yet, which keeps tops_owns off the outputs
-  assign tops_hold = starting ||
-      ((state != T_IDLE) && !owned && !((state == T_PICK) && (read_over || !head_valid || last_read)));
-  assign tops_hold_next = starting ||
+  assign last_two = !read_over && head_valid[0] && few &&
+      ((queue_count + in_flight) <= COUNT_W'(QUEUE_DEPTH - 2 * TOPS_READ));
+
+  // Both holds are high in every start cycle asked for by the command
+  // engine, when the next command cannot write yet, which keeps tops_owns
+  // off the outputs. A quick step holds from its arm, and from its start as
+  // any step beside the next command.
+  logic external_start;
+  logic quick_wait;
+  logic step_reads;
+  logic step_reads_next;
+
+  assign external_start = (state == T_IDLE) && tops_start;
+  assign quick_wait = quick_pend && !quick_start;
+  assign step_reads = (quick_start && head_valid[0] && !last_read) ||
       ((state != T_IDLE) && !owned &&
-       !((state == T_PICK) && (read_over || !head_valid || last_read || last_two)));
+       !((state == T_PICK) && (read_over || !head_valid[0] || last_read)));
+  assign step_reads_next = (quick_start && head_valid[0] && !(last_read || last_two)) ||
+      ((state != T_IDLE) && !owned &&
+       !((state == T_PICK) && (read_over || !head_valid[0] || last_read || last_two)));
+
+  assign tops_hold = quick_wait || external_start || step_reads;
+  assign tops_hold_next = quick_wait || external_start || step_reads_next;
 
   // Set after the last slot read, or at once for a step with no slot
+  logic read_over_next;
+
+  assign read_over_next = (state_next == T_PICK) &&
+      (read_over || last_read || ((state == T_PICK) && !head_valid[0]));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_over <= 1'b0;
-    end else if (read_over != ((state_next == T_PICK) && (read_over || last_read ||
-                                                           ((state == T_PICK) && !head_valid)))) begin
-      read_over <= (state_next == T_PICK) && (read_over || last_read ||
-                                              ((state == T_PICK) && !head_valid));
+    end else if (read_over != read_over_next) begin
+      read_over <= read_over_next;
     end
   end
 
@@ -726,7 +919,7 @@ module hsm_implied_tops
   // the next command clears them at its start, because that command may
   // mark slots again before the end.
   assign tops_done   = finishing && (available == COUNT_W'(pop_count)) && go;
-  assign marks_clear = (owned && tops_done) || (starting && !tops_owns);
+  assign marks_clear = (owned && tops_done) || (starting && !(tops_owns && !quick_start));
 
   always_comb begin
     state_next = state;

@@ -108,8 +108,9 @@ bind hsm_lane hsm_lane_chk #(
     .queue_count(u_matcher.queue_count),
     .queue_push(u_matcher.queue_push),
     .queue_accept(u_matcher.u_queue.in_ready),
-    .queue_ahead(u_matcher.ahead),
-    .queue_behind(u_matcher.behind),
+    .queue_marks(u_matcher.marks_queued),
+    .queue_turn(u_matcher.turn),
+    .queue_pop(u_matcher.queue_pop),
     .step_go(implied.go)
 );
 

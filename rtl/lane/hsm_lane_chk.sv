@@ -57,8 +57,9 @@ module hsm_lane_chk
     input logic [3:0] queue_count,
     input logic queue_push,
     input logic queue_accept,
-    input logic [3:0] queue_ahead,
-    input logic queue_behind,
+    input logic [3:0] queue_marks,
+    input logic queue_turn,
+    input logic queue_pop,
     input logic step_go
 );
 
@@ -187,14 +188,24 @@ module hsm_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_accept)
   else $error("event pushed into a full queue");
 
-  a_queue_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_ahead <= queue_count)
-  else $error("%0d entries ahead of the tops step, %0d queued", queue_ahead, queue_count);
+  a_queue_marks :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_marks <= queue_count)
+  else $error("%0d step marks queued in %0d entries", queue_marks, queue_count);
 
+  // A step beside the next command emits only in its turn, and no entry
+  // queued behind its mark leaves before its end
   a_queue_step_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      queue_behind && !tops_owns && (queue_ahead != '0) |-> !step_go)
+  assert property (@(posedge clk) disable iff (!rst_n) !tops_owns && step_go |-> queue_turn)
   else $error("tops step went ahead of the events queued before it");
+
+  a_queue_turn_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_turn |-> !queue_pop)
+  else $error("queued event left during a tops step turn");
+
+  // A running step and one quick step armed behind it
+  a_queue_marks_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 4'(queue_marks) + 4'(queue_turn) <= 4'd2)
+  else $error("%0d tops steps outstanding", queue_marks + 4'(queue_turn));
 
   a_cancel_start :
   assert property (@(posedge clk) disable iff (!rst_n) cancel_start |-> cancel_idle || cancel_done)

@@ -74,6 +74,8 @@ module hsm_matcher
   trail_t post_n;
   trail_t post_out;
   logic   post_load;
+  logic   post_step;
+  logic   post_step_n;
 
   always_comb begin
     post_out               = post;
@@ -90,6 +92,15 @@ module hsm_matcher
       post_valid <= 1'b0;
     end else if (post_valid != post_load) begin
       post_valid <= post_load;
+    end
+  end
+
+  // A quick step follows the trailing stage in the event order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      post_step <= 1'b0;
+    end else if (post_load && (post_step != post_step_n)) begin
+      post_step <= post_step_n;
     end
   end
 
@@ -132,10 +143,11 @@ module hsm_matcher
   // Event queue
   // ==========================================================================
 
-  // While a tops step runs beside the next command, the events and ends of
-  // that command wait in the queue. ahead counts the entries queued before
-  // the step, which leave first. The step then has the hold to itself, and
-  // its end closes its message.
+  // A message whose tops step runs beside the next command closes with a
+  // step mark on its last entry. Once that entry leaves, the step has the
+  // hold to itself until its end closes the message, and the entries of the
+  // commands after it wait in the queue. Two marks are out at most: a step
+  // that reads or emits and the quick step armed behind it.
   localparam int QUEUE_DEPTH = 8;
   localparam int QUEUE_RESERVE = 5;
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
@@ -146,12 +158,14 @@ module hsm_matcher
     event_t evt;
     logic   end_cmd;
     logic   end_last;
+    logic   step_after;
   } queued_t;
 
   logic                        tops_defer;
-  logic                        behind;
-  logic    [QUEUE_COUNT_W-1:0] ahead;
-  logic                        step_turn;
+  logic                        step_mark;
+  logic                        turn;
+  logic                        turn_set;
+  logic    [QUEUE_COUNT_W-1:0] marks_queued;
   queued_t                     queue_out;
   logic                        queue_valid;
   logic                        queue_ready;
@@ -159,6 +173,7 @@ module hsm_matcher
   logic    [QUEUE_COUNT_W-1:0] queue_count_n;
   logic                        queue_push;
   logic                        queue_pop;
+  logic                        direct;
   queued_t                     item;
   logic                        item_valid;
 
@@ -171,14 +186,16 @@ module hsm_matcher
       (post_valid && post_out.emit);
   assign item.evt = emit ? emit_evt : sweep.emit ? sweep.evt : cancel.emit ? cancel.evt :
       uncross.emit ? uncross.evt : post_out.evt;
-  assign item.end_cmd = (finish && !tops_defer) || cancel.finish || (post_valid && post.end_cmd);
+  assign item.end_cmd = (finish && !tops_defer && !step_mark) || cancel.finish ||
+      (post_valid && post.end_cmd);
   assign item.end_last = (post_valid && post.end_cmd) ? post.last : cmd_last;
-  assign item_valid = item.evt_valid || item.end_cmd;
+  assign item.step_after = tops_defer || step_mark || (post_valid && post_step);
+  assign item_valid = item.evt_valid || item.end_cmd || item.step_after;
 
-  assign step_turn = behind && (ahead == '0);
-  assign queue_push = item_valid && ((queue_count != '0) || behind);
-  assign queue_ready = !step_turn && out_room;
+  assign queue_push = item_valid && ((queue_count != '0) || turn);
+  assign queue_ready = !turn && out_room;
   assign queue_pop = queue_valid && queue_ready;
+  assign direct = item_valid && (queue_count == '0) && !turn;
 
   /* verilator lint_off PINCONNECTEMPTY */
   hsm_fifo_flop #(
@@ -210,30 +227,31 @@ module hsm_matcher
     end
   end
 
-  // Step beside the next command, from its request to its end
+  // Step turn, from the cycle after its mark left to the end of the step
+  assign turn_set = (queue_pop && queue_out.step_after) || (direct && item.step_after);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      behind <= 1'b0;
-      ahead  <= '0;
+      turn         <= 1'b0;
+      marks_queued <= '0;
     end else begin
-      if (tops_defer || (behind && implied.tops_done)) begin
-        behind <= tops_defer;
+      if (turn_set || (turn && implied.tops_done)) begin
+        turn <= turn_set;
       end
-      if (tops_defer) begin
-        ahead <= queue_count_n;
-      end else if (queue_pop && (ahead != '0)) begin
-        ahead <= ahead - QUEUE_COUNT_W'(1);
+      if ((queue_push && item.step_after) != (queue_pop && queue_out.step_after)) begin
+        marks_queued <= (queue_push && item.step_after) ? marks_queued + QUEUE_COUNT_W'(1) :
+            marks_queued - QUEUE_COUNT_W'(1);
       end
     end
   end
 
-  assign implied.go        = implied.tops_owns ? go : (step_turn && out_room);
-  assign implied.tops_owed = (queue_count != '0) || behind;
+  assign implied.go        = implied.tops_owns ? go : (turn && out_room);
+  assign implied.tops_owed = (queue_count != '0) || turn;
 
   // What reaches the hold: the step in its turn, else the queue head, else
   // the engines when nothing is queued
   always_comb begin
-    if (step_turn) begin
+    if (turn) begin
       new_valid    = implied.tops_emit;
       new_evt      = implied.tops_evt;
       end_now      = implied.tops_done;
@@ -244,9 +262,9 @@ module hsm_matcher
       end_now      = queue_pop && queue_out.end_cmd;
       end_now_last = queue_out.end_last;
     end else begin
-      new_valid    = item.evt_valid && !behind;
+      new_valid    = item.evt_valid && !turn;
       new_evt      = item.evt;
-      end_now      = item.end_cmd && !behind;
+      end_now      = item.end_cmd && !turn;
       end_now_last = item.end_last;
     end
   end
@@ -319,8 +337,10 @@ module hsm_matcher
       .go          (go),
       .post_valid  (post_valid),
       .book_settled(book_settled),
-      .tops_behind (behind && !implied.tops_done),
+      .tops_behind ((turn && !implied.tops_done) || (marks_queued != '0)),
       .tops_defer  (tops_defer),
+      .step_mark   (step_mark),
+      .post_step_n (post_step_n),
       .cmd_last    (cmd_last),
       .emit        (emit),
       .emit_evt    (emit_evt),

@@ -21,6 +21,7 @@ module hsm_matcher_aggressor
     input  logic                                      cancelling,
     input  logic                                      rest_load,
     input  logic                                      rest_data,
+    input  logic                  [       SLOT_W-1:0] rest_prev,
     output order_id_t                                 agg_id,
     output order_id_t                                 new_id,
     output logic                  [    SESSION_W-1:0] agg_session,
@@ -221,7 +222,7 @@ module hsm_matcher_aggressor
   always_comb begin
     new_record         = '0;
     new_record.gen     = agg_gen;
-    new_record.prev    = rest_data ? own_ladder.read_entry.tail : agg_slot;
+    new_record.prev    = rest_data ? rest_prev : agg_slot;
     new_record.next    = agg_slot;
     new_record.instr   = agg_instr;
     new_record.side    = agg_side;

@@ -18,6 +18,8 @@ module hsm_matcher_command
     input  logic                  book_settled,
     input  logic                  tops_behind,
     output logic                  tops_defer,
+    output logic                  step_mark,
+    output logic                  post_step_n,
     output logic                  cmd_last,
     output logic                  emit,
     output event_t                emit_evt,
@@ -124,6 +126,7 @@ module hsm_matcher_command
       .cancelling   (state == S_CANCEL),
       .rest_load    (rest_load),
       .rest_data    (state == S_REST_DATA),
+      .rest_prev    (lv.tail),
       .agg_id       (agg_id),
       .new_id       (new_id),
       .agg_session  (agg_session),
@@ -200,6 +203,10 @@ module hsm_matcher_command
   logic tops_start;
   logic tops_state;
   logic new_best;
+  logic quick_able;
+  logic quick_able_n;
+  logic quick_cancel;
+  logic quick_late;
 
   assign tops_due = touched || touch || implied.dirty;
   assign defer = cmd.last && tops_due;
@@ -214,6 +221,18 @@ module hsm_matcher_command
   assign cancel.look_level = implied.look_level;
   assign implied.tops_start = tops_start;
   assign implied.tops_owns = tops_owns;
+  assign implied.quick_instr = (state == S_CANCEL) ? cancel.move_instr : cmd.local_instr;
+
+  // Quick step. A resting add that moved only the best level of its own
+  // instrument, or a cancel that kept its best price, ends as without
+  // relations. Its tops step reads the relations of its instrument on its
+  // own, so the next command is taken before the implied unit has seen the
+  // write, and its book writes wait on the holds of the unit.
+  assign quick_able_n = (state == S_ADD_DECIDE) && cmd_related && agg_match && !crosses &&
+      !replace_mode && (agg_tif == TIF_REST) && new_best && cmd.last && !touched;
+  assign quick_cancel = cancel.done && cancel.trail_valid && (cmd.op == CMD_CANCEL) &&
+      order_related && !cancel.trail.best_write && cmd.last && !touched;
+  assign implied.quick_arm = step_mark || quick_late;
   assign implied.phase_instr = cmd.local_instr;
   assign implied.phase_open = (cmd.op != CMD_PHASE) || cmd.match;
 
@@ -233,6 +252,8 @@ module hsm_matcher_command
     ending = 1'b0;
     touch = 1'b0;
     tops_defer = 1'b0;
+    step_mark = 1'b0;
+    post_step_n = 1'b0;
     in_ready = 1'b0;
     sweep_start = 1'b0;
     cancel.start_order = 1'b0;
@@ -405,8 +426,9 @@ module hsm_matcher_command
         post_n.evt = level_event(agg_side, instrument, base, '0);
         post_n.end_cmd = 1'b1;
         post_n.last = cmd.last && !tops_due;
+        post_step_n = quick_able;
         if (!hold_next) begin
-          state_n = defer ? S_TOPS_WAIT : S_IDLE;
+          state_n = (defer && !quick_able) ? S_TOPS_WAIT : S_IDLE;
         end
       end
 
@@ -476,11 +498,12 @@ module hsm_matcher_command
         post_load = cancel.trail_valid;
         post_n = cancel.trail;
         post_n.last = cancel.trail.last && !tops_due;
+        post_step_n = quick_cancel;
 
         if (cancel.move) begin
           state_n = S_ADD_DECIDE;
         end else if (cancel.done) begin
-          state_n = defer ? S_TOPS_WAIT : S_IDLE;
+          state_n = (defer && !quick_cancel) ? S_TOPS_WAIT : S_IDLE;
         end
       end
 
@@ -545,14 +568,17 @@ module hsm_matcher_command
     // A command that ends its message hands over to the tops step when it
     // is due
     if (ending) begin
-      if (defer) begin
+      if (defer && quick_able && (state == S_REST)) begin
+        step_mark = 1'b1;
+        finish    = 1'b1;
+      end else if (defer) begin
         state_n = S_TOPS_WAIT;
       end else begin
         finish = 1'b1;
       end
     end
 
-    touched_n = (finish && cmd.last) ? 1'b0 : (touched || touch);
+    touched_n = ((finish || (post_load && post_step_n)) && cmd.last) ? 1'b0 : (touched || touch);
 
     // Next command is taken as soon as the state machine is free. Only adds,
     // cancels and replaces, whose writes wait on hold, are taken while a
@@ -560,7 +586,11 @@ module hsm_matcher_command
     if (finish) begin
       state_n = S_IDLE;
     end
-    take_ok = !(hold || tops_defer) || (in_cmd.op inside {CMD_ADD, CMD_CANCEL, CMD_REPLACE});
+    // The end of a quick add at a new best takes nothing in its own cycle,
+    // because an implied lookup in the next cycle would miss its best write
+    // (CAND_LATENCY)
+    take_ok = !step_mark && (!(hold || tops_defer || (post_load && post_step_n) || quick_late) ||
+                             (in_cmd.op inside {CMD_ADD, CMD_CANCEL, CMD_REPLACE}));
     if ((state_n == S_IDLE) && in_valid && take_ok) begin
       in_ready = 1'b1;
       case (in_cmd.op)
@@ -598,6 +628,8 @@ module hsm_matcher_command
       tops_owns    <= 1'b0;
       tops_start   <= 1'b0;
       touched      <= 1'b0;
+      quick_able   <= 1'b0;
+      quick_late   <= 1'b0;
       cmd_related  <= 1'b0;
       any_related  <= 1'b0;
     end else begin
@@ -624,6 +656,12 @@ module hsm_matcher_command
       end
       if (touched != touched_n) begin
         touched <= touched_n;
+      end
+      if ((state inside {S_ADD_DECIDE, S_REMAINDER}) && (quick_able != quick_able_n)) begin
+        quick_able <= quick_able_n;
+      end
+      if (quick_late != (post_load && post_step_n)) begin
+        quick_late <= post_load && post_step_n;
       end
       if (cmd_related != implied.related[cmd.local_instr]) begin
         cmd_related <= implied.related[cmd.local_instr];

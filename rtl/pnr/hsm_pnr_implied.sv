@@ -39,6 +39,8 @@ module hsm_pnr_implied
     output logic                                 tops_hold,
     output logic                                 tops_hold_next,
     input  logic                                 tops_owed,
+    input  logic                                 quick_arm,
+    input  logic            [ LOCAL_INSTR_W-1:0] quick_instr,
     output logic                                 tops_emit,
     output event_t                               tops_evt,
     output logic                                 fetch_read,
@@ -94,6 +96,8 @@ module hsm_pnr_implied
   assign tops_hold        = port.tops_hold;
   assign tops_hold_next   = port.tops_hold_next;
   assign port.tops_owed   = tops_owed;
+  assign port.quick_arm   = quick_arm;
+  assign port.quick_instr = quick_instr;
   assign tops_emit        = port.tops_emit;
   assign tops_evt         = port.tops_evt;
   assign fetch_read       = port.fetch_read;

@@ -126,6 +126,8 @@ module hsm_pnr_matcher
     input  logic                                 implied_tops_hold,
     input  logic                                 implied_tops_hold_next,
     output logic                                 implied_tops_owed,
+    output logic                                 implied_quick_arm,
+    output logic            [ LOCAL_INSTR_W-1:0] implied_quick_instr,
     input  logic                                 implied_tops_emit,
     input  event_t                               implied_tops_evt,
     input  logic                                 implied_fetch_read,
@@ -233,6 +235,8 @@ module hsm_pnr_matcher
   assign implied.tops_hold       = implied_tops_hold;
   assign implied.tops_hold_next  = implied_tops_hold_next;
   assign implied_tops_owed       = implied.tops_owed;
+  assign implied_quick_arm       = implied.quick_arm;
+  assign implied_quick_instr     = implied.quick_instr;
   assign implied.tops_emit       = implied_tops_emit;
   assign implied.tops_evt        = implied_tops_evt;
   assign implied.fetch_read      = implied_fetch_read;

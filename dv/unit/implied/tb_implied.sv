@@ -21,8 +21,10 @@ module tb_implied
   localparam int START_AFTER_READ = CAND_LATENCY + 2;
 
   // Step budgets of the strip case at full go
-  localparam int STEP_BUDGET = 6;
-  localparam int STEP_BUDGET_FETCH = 8;
+  localparam int STEP_BUDGET = 4;
+  localparam int STEP_BUDGET_FETCH = 6;
+  // A quick step starts two cycles after the write that arms it
+  localparam int QUICK_BUDGET = STEP_BUDGET + 2;
 
   logic          clk = 1'b0;
   logic          rst_n = 1'b0;
@@ -377,6 +379,7 @@ module tb_implied
   // Read data follows its read by one cycle and is random otherwise
   task automatic finish_cycle(bit read_made, longint total);
     tick();
+    port.quick_arm = 1'b0;
     idle_book();
     book.read_entry = garbage_level();
     read_due = read_made;
@@ -384,9 +387,16 @@ module tb_implied
     if (read_due) book.read_entry.visible = TOTAL_W'(read_due_total);
   endtask
 
+  // A quick step is armed with the next book write
+  bit arm_write = 1'b0;
+
   task automatic drive(cycle_t c);
     bit made;
     idle_book();
+    if (arm_write && (c.best_write || c.level_write)) begin
+      port.quick_arm = 1'b1;
+      arm_write      = 1'b0;
+    end
     if (c.best_write) begin
       book.best_write       = 1'b1;
       book.best_write_instr = LOCAL_INSTR_W'(c.best_instr);
@@ -757,15 +767,15 @@ module tb_implied
     return 1'b1;
   endfunction
 
-  task automatic run_tops(int go_percent);
+  task automatic run_tops(int go_percent, bit quick = 1'b0);
     int     cycles = 0;
     bit     done = 1'b0;
     int     index = 0;
     bit     beside;
     bit     disturbed = 1'b0;
     cycle_t c;
-    while (cycle_now - last_write_at < START_AFTER_WRITE ||
-           cycle_now - last_read_at < START_AFTER_READ) begin
+    while (!quick && (cycle_now - last_write_at < START_AFTER_WRITE ||
+                      cycle_now - last_read_at < START_AFTER_READ)) begin
       drive(no_cycle());
     end
     expected_step();
@@ -782,9 +792,9 @@ module tb_implied
             expected_tops[t].quantity
         );
     seen_events.delete();
-    beside          = !port.tops_fetch && $urandom_range(1);
+    beside          = quick || (!port.tops_fetch && $urandom_range(1));
     port.tops_owns  = !beside;
-    port.tops_start = 1'b1;
+    port.tops_start = !quick;
     while (!done) begin
       idle_book();
       port.go = $urandom_range(99) < go_percent;
@@ -994,6 +1004,8 @@ module tb_implied
     port.tops_start = 1'b0;
     port.tops_owns = 1'b0;
     port.tops_owed = 1'b0;
+    port.quick_arm = 1'b0;
+    port.quick_instr = '0;
     idle_book();
     book.read_entry = garbage_level();
     relations.delete();
@@ -1486,6 +1498,38 @@ module tb_implied
     $display("implied cycles: new best of a back leg, %0d tops, %0d cycles", expected_tops.size(),
              last_step_cycles);
     settle_and_check();
+
+    // New bests of 30 as quick steps, armed with their writes. The later
+    // ones meet a write of a source as soon as the hold falls, which must
+    // leave their tops as the book was at the arm.
+    port.quick_instr = LOCAL_INSTR_W'(30);
+    idle_cycles(2);
+    for (int k = 0; k < 6; k++) begin
+      int disturbed_before = disturbed_steps;
+      disturb_enable = k > 0;
+      arm_write = 1'b1;
+      book_change(30, SIDE_BUY, 98 + k, 1 + k, 0, 1'b0);
+      run_tops($urandom_range(100, 60), 1'b1);
+      if (expected_tops.size() != 4) fail("four tops expected from a quick step of 30");
+      if (k == 0) begin
+        $display("implied cycles: quick step of an add at a new best, four tops, %0d cycles %s",
+                 last_step_cycles, "after the write");
+        if (last_step_cycles > QUICK_BUDGET) begin
+          fail($sformatf("quick step of %0d cycles, budget %0d", last_step_cycles, QUICK_BUDGET));
+        end
+      end
+      settle_and_check();
+
+      // The source write beside the step is a message of its own, whose
+      // tops follow in a step of their own
+      if (disturbed_steps != disturbed_before) begin
+        disturb_enable = 1'b0;
+        run_tops(100);
+        settle_and_check();
+      end
+    end
+    disturb_enable = 1'b0;
+    $display("implied cycles: %0d quick steps with a source write beside them", disturbed_steps);
   endtask
 
   // Phase writes for instruments without a slot, and a relation added over

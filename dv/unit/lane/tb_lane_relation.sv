@@ -184,7 +184,7 @@ module tb_lane_relation;
     if (rst_n && u_dut.in_valid && u_dut.in_ready) taken.push_back(cycle);
     if (rst_n && u_dut.u_matcher.u_command.state != 0 && u_dut.u_matcher.u_command.state_n == 0)
       freed.push_back(cycle);
-    if (rst_n && u_dut.implied.tops_start) tops_started.push_back(cycle);
+    if (rst_n && u_dut.u_implied.u_tops.starting) tops_started.push_back(cycle);
     if (rst_n && u_dut.implied.tops_done) tops_ended.push_back(cycle);
   end
 
