@@ -1131,8 +1131,10 @@ table gives the map.
    0x400   LANE_CNT              RO     ..         Per-lane counters, see below
    ======= ===================== ====== ========== =========================================
 
-MIRROR_STATUS and the mirror counters are readable in every mode. The
-following table gives the fields of MIRROR_STATUS. The sticky fields are
+A release held by the mirror-out queue of a primary counts in both
+CNT_STALL_JOURNAL and CNT_STALL_ROUTER, because the mirror holds it back by
+lowering both readies. MIRROR_STATUS and the mirror counters are readable
+in every mode. The following table gives the fields of MIRROR_STATUS. The sticky fields are
 cleared only by reset.
 
 .. table:: MIRROR_STATUS fields

@@ -483,7 +483,7 @@ this tree.
    top_implied_replay              The spread stream under two backpressure,     pass
                                    DRAM and jitter settings, identical outputs
    top_implied_figure_throughput   Release rate of the spread mix on four lanes  pass
-   top_implied_figure_hot          Hot strip outright in two spreads             missed
+   top_implied_figure_hot          Hot strip outright in two spreads             pass
    top_implied_figure_latency      Acknowledgement and first implied fill        pass
    top_implied_figure_cycles       Cycles of implied fills and of commands with  pass
                                    relations
@@ -493,12 +493,81 @@ this tree.
                                    ``make test-long``, s5 on four lanes
    =============================== ============================================ ========
 
-The missed figure is listed in ``dv/known_issues.txt``. On this tree
-``make test-long JOBS=2`` ran the five long runs, two at a time, in 324 to
+The hot strip outright meets its figure on this tree. On the release 1.1
+tree ``make test-long JOBS=2`` ran the five long runs, two at a time, in 324 to
 540 s each beside other simulations, and all passed. They gave 4,938 to
 6,248 implied fills a seed, each equal to the model's, among 27,747 to
 31,602 fills and 14,139 to 14,866 phase updates. Running all five at once on the
 8-core machine beside other simulations ran out of memory.
+
+Hot-standby mirror
+------------------
+
+The pair testbench (``dv/tb/hsm_tb_pair_top.sv``) joins a primary and a
+standby ``hsm_top`` through a link model with random stream backpressure
+and delay, a finite depth, cut and hold, and fault injection (a flipped
+record bit, an unknown kind, a shifted boundary), and delays the published
+counts at random without letting them fall. Both engines are loaded with
+the same tables and settings before the first message. The primary is
+checked against the reference model as in every top-level test. At the end
+of a run the environment checks every record on the link against the
+journal and the model's sideband, every boundary, and every digest's CRC
+and beat counts recomputed from the primary's checked outputs. With QUIET
+clear the standby's beats equal the primary's, with QUIET set none leave
+before failover, and the standby's journal and session entries equal the
+primary's. After a failover the model is continued from the mirrored
+records (throttle state, kills, the watermark raised to the frontier and
+late flags) and checks the old and the new primary. ``+MIRROR_OFF`` runs
+the same streams with both engines OFF, to tell a mirror fault from an
+engine fault. The following table gives the pair tests.
+
+.. table:: Pair tests
+
+   =============================== ============================================ ========
+   Test                            Case                                         Result
+   =============================== ============================================ ========
+   top_mirror_off                  OFF discards and counts mirror-in beats and  pass
+                                   sends nothing
+   top_mirror_refused_writes       Every refused mirror write gives PSLVERR     pass
+                                   and no effect
+   pair_random_s1 to s5            2,000 random messages of every type on the   pass
+                                   strip table with kills and throttles,
+                                   INTERVAL 2 to 8, QUIET on two seeds
+   pair_replay                     One stream under two backpressure and        pass
+                                   jitter settings, identical outputs
+   pair_interval_2, _16            Smallest and largest interval                pass
+   pair_idle_close                 Idle closes, one after the merger finished   pass
+   pair_queue_full                 Boundary queue full with standby outputs     pass
+                                   held and QUIET clear
+   pair_flip_bit                   One flipped record bit: mismatch in exactly  pass
+                                   that interval with its sequence numbers
+   pair_link_error_kind, _seq      Unknown kind and wrong boundary sequence     pass
+                                   number: LINK_ERROR, standby drains
+   pair_failover_sessions          Killed and throttled sessions and late       pass
+                                   arrivals before failover
+   pair_failover_quiet, _s2        Failover with the primary's outputs          listed
+                                   backpressured and QUIET set
+   pair_primary_reset              Primary reset at every phase of an interval  pass
+                                   at INTERVAL 2, then failover
+   pair_out_backpressure_reset     Mirror-out backpressure, primary reset       pass
+   pair_link_cut                   Link cut before failover                     pass
+   pair_detach_stuck               Detach with mirror in held not ready         pass
+   pair_reset_standby, _primary    Reset of one engine alone in mid-traffic     pass
+                                   with an access in the first cycle after
+   pair_throughput                 Rate and latency of a PRIMARY on four        pass
+                                   lanes, QUIET standby keeping up
+   pair_link_rate                  Link beats a cycle at INTERVAL 2 and         listed
+                                   MIRROR_IDLE 3 at full rate
+   long_pair_random_s1 to s5       200,000 messages, ``make test-long``         not run
+   =============================== ============================================ ========
+
+The listed tests are in ``dv/known_issues.txt``. The received-digest queue
+was never seen full in a pair test, because the boundary queue fills first,
+so its stall is covered only by the digest unit bench (``digest_full``).
+The mirror and digest units have their own benches (``dv/unit/mirror``
+and ``dv/unit/digest``), each with a model written beside it, and the
+digest bench checks its CRC against a bit-serial CRC-64/ECMA-182 of its
+own.
 
 Session protection and counters
 -------------------------------
