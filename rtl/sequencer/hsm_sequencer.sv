@@ -316,6 +316,7 @@ module hsm_sequencer
 
   logic        [NUM_PORTS-1:0] win;
   logic                        horizon_open;
+  logic        [NUM_PORTS-1:0] eligible;
   logic                        go;
   logic                        release_now;
   logic                        out_free;
@@ -348,7 +349,8 @@ module hsm_sequencer
   assign horizon_open = !missing_q && !(|(active & ~active_q));
   assign out_free     = !out.valid && out.journal_ready && out.router_ready;
   assign go           = rst_n && cfg.run && !mirror.standby && out_free && !popped_q;
-  assign pop          = win & (time_q | (horizon_q & {NUM_PORTS{horizon_open}})) & {NUM_PORTS{go}};
+  assign eligible     = win & (time_q | (horizon_q & {NUM_PORTS{horizon_open}}));
+  assign pop          = eligible & {NUM_PORTS{go}};
   assign release_now  = |pop;
 
   always_comb begin
@@ -488,8 +490,7 @@ module hsm_sequencer
   logic stall_journal_q;
   logic stall_router_q;
 
-  assign due = rst_n && cfg.run && !mirror.standby && !out.valid && !popped_q &&
-      (|(win & (time_q | (horizon_q & {NUM_PORTS{horizon_open}}))));
+  assign due = rst_n && cfg.run && !mirror.standby && !out.valid && !popped_q && (|eligible);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
