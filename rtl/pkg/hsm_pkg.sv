@@ -145,6 +145,15 @@ package hsm_pkg;
     return msg.order_id[SESSION_W-1:0];
   endfunction
 
+  // Sequence order
+  // Sequence numbers wrap from 2^64 - 1 to 0, and the numbers in flight
+  // span far less than 2^63, so the sign of the difference orders them.
+  function automatic logic seq_before(logic [SEQ_W-1:0] first, logic [SEQ_W-1:0] second);
+    logic [SEQ_W-1:0] difference;
+    difference = first - second;
+    return difference[SEQ_W-1];
+  endfunction
+
   // ==========================================================================
   // Order ID
   // ==========================================================================
