@@ -29,10 +29,16 @@ if {[info exists prelayout]} {
   set port_clock clk_port
 }
 
+# Minimum delays
+# An input changes no earlier than the fastest clock-to-q of a neighbour
+# flop (DFFHQNx1, 32 ps at BC). An output must hold past the largest hold
+# time of a capturing flop or RAM macro at either corner (69 ps for a flop
+# at WC, 50 ps for a macro), so the minima of two facing ports add up to
+# less than zero and neither side leaves a hold path unchecked.
 set input_max  [expr {$clk_period * 0.30}]
-set input_min  [expr {$clk_period * 0.25}]
+set input_min  32
 set output_max [expr {$clk_period * 0.30}]
-set output_min [expr {$clk_period * 0.05}]
+set output_min -70
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
