@@ -106,6 +106,11 @@ export CORE_MARGIN         = 2
 # a floorplan repair would size gates against one unbuffered net.
 export REMOVE_ABC_BUFFERS  = 1
 
+# Hold is repaired against parasitics estimated before routing, and the
+# routed wires of the output paths came out a few ps faster than that at
+# BC, so repair aims 20 ps past the port minimum.
+export HOLD_SLACK_MARGIN   = 20
+
 # ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------
