@@ -19,6 +19,7 @@ module hsm_mirror
 
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam int IN_DEPTH = 2;
   localparam int IN_COUNT_W = $clog2(IN_DEPTH + 1);
   localparam int REMAIN_W = 16;
@@ -214,19 +215,27 @@ module hsm_mirror
   // Mirror-out queue (PRIMARY)
   // ==========================================================================
 
-  logic        own_room;
-  logic        own_push;
-  logic        out_push;
-  mir_beat_t   out_in;
-  mir_beat_t   out_head;
-  logic        out_valid;
-  logic        out_pop;
-  logic        out_space;
-  logic        waiting_q;
-  mir_beat_t   record_beat;
-  mir_beat_t   boundary_beat;
-  mir_beat_t   digest_beat;
-  mir_digest_t boundary_fields;
+  logic                        own_room;
+  logic                        own_push;
+  logic                        out_push;
+  mir_beat_t                   out_in;
+  mir_beat_t                   out_head;
+  logic                        out_valid;
+  logic                        out_pop;
+  logic                        out_space;
+  logic                        waiting_q;
+  mir_beat_t                   out_slot        [OUT_DEPTH];
+  logic        [OUT_PTR_W-1:0] out_write_ptr;
+  logic        [OUT_PTR_W-1:0] out_read_ptr;
+  logic        [OUT_PTR_W-1:0] out_shown_ptr;
+  logic                        out_write;
+  logic                        out_read;
+  logic                        out_read_step;
+  logic                        out_drained;
+  mir_beat_t                   record_beat;
+  mir_beat_t                   boundary_beat;
+  mir_beat_t                   digest_beat;
+  mir_digest_t                 boundary_fields;
 
   // An own digest leaves room for a waiting boundary and for the release it
   // could meet. It is not held back by a waiting boundary, because the
@@ -264,20 +273,61 @@ module hsm_mirror
   // one on show are dropped without the bus changing
   assign out_pop  = out.tready && primary;
 
-  hsm_fifo_flop #(
-      .WIDTH(MIR_BEAT_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_push),
-      .in_ready (out_space),
-      .in_data  (out_in),
-      .out_valid(out_valid),
-      .out_ready(out_pop),
-      .out_data (out_head),
-      .count    (out_count)
-  );
+  // Written out here rather than through the FIFO wrapper, because outside
+  // PRIMARY the bus must reach a slot behind the read pointer
+  assign out_space = out_count < OUT_COUNT_W'(OUT_DEPTH);
+  assign out_valid = out_count != '0;
+  assign out_write = out_push && out_space;
+  assign out_read  = out_valid && out_pop;
+
+  // While the queue is empty the read pointer stays on the last beat taken,
+  // and the first write steps past it
+  assign out_read_step = out_read ? (out_count != OUT_COUNT_W'(1)) || out_write
+                                  : out_write && out_drained;
+
+  // Storage
+  always_ff @(posedge clk) begin
+    if (out_write) begin
+      out_slot[out_write_ptr] <= out_in;
+    end
+  end
+
+  // Pointers and count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_write_ptr <= '0;
+      out_read_ptr  <= '0;
+      out_count     <= '0;
+      out_drained   <= 1'b0;
+    end else begin
+      if (out_write) begin
+        out_write_ptr <= (out_write_ptr == OUT_PTR_W'(OUT_DEPTH - 1)) ? '0 : out_write_ptr + 1'b1;
+      end
+      if (out_read_step) begin
+        out_read_ptr <= (out_read_ptr == OUT_PTR_W'(OUT_DEPTH - 1)) ? '0 : out_read_ptr + 1'b1;
+      end
+      if (out_write || out_read) begin
+        out_drained <= !out_write && (out_count == OUT_COUNT_W'(1));
+      end
+      if (out_write != out_read) begin
+        out_count <= out_write ? out_count + 1'b1 : out_count - 1'b1;
+      end
+    end
+  end
+
+  // Slot on show in PRIMARY. The last PRIMARY cycle can step the read
+  // pointer, by a transfer or by a write into the empty queue, so outside
+  // PRIMARY the bus shows this slot instead. No write reaches it any more,
+  // and it holds the beat still offered or the last one taken.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_shown_ptr <= '0;
+    end else if (primary && out_valid && (out_shown_ptr != out_read_ptr)) begin
+      out_shown_ptr <= out_read_ptr;
+    end
+  end
+
+  assign out_head = out_slot[primary ? out_read_ptr : out_shown_ptr];
 
   // A beat on show stays on show until taken, whatever the mode
   always_ff @(posedge clk) begin
@@ -301,8 +351,9 @@ module hsm_mirror
   logic             taken_step;
 
   // A standby counts its own releases too, so the gate closes on the right
-  // number after failover
-  assign taken_step = (out.tvalid && out.tready && (out_head.user.kind == MIR_RECORD))
+  // number after failover. A beat taken always sits at the read pointer,
+  // outside PRIMARY too.
+  assign taken_step = (out.tvalid && out.tready && (out_slot[out_read_ptr].user.kind == MIR_RECORD))
       || standby_fire;
 
   for (genvar k = 0; k < SEQ_W / SEQ_PIECE; k++) begin : g_taken_piece

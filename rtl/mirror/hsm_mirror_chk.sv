@@ -93,6 +93,8 @@ module hsm_mirror_chk
   mir_digest_t             digest_expect    [$];
   beat_t                   arrival          [$];
   logic                    out_shown_q;
+  logic                    out_taken_any;
+  beat_t                   out_taken_beat;
   logic                    out_order_ok;
   logic                    standby_ok;
   logic        [SEQ_W-1:0] released_next;
@@ -139,6 +141,7 @@ module hsm_mirror_chk
       digest_expect.delete();
       arrival.delete();
       out_shown_q      <= 1'b0;
+      out_taken_any    <= 1'b0;
       out_order_ok     <= 1'b1;
       standby_ok       <= 1'b1;
       released_next    <= '0;
@@ -150,6 +153,10 @@ module hsm_mirror_chk
       scoreboard_small <= 1'b1;
     end else begin
       out_shown_q <= out_tvalid && !out_tready;
+      if (out_take) begin
+        out_taken_any  <= 1'b1;
+        out_taken_beat <= {out_tdata, out_tuser};
+      end
 
       // Mirror out against the release side and the own digests
       order_ok = 1'b1;
@@ -244,6 +251,11 @@ module hsm_mirror_chk
       out_tuser
   ))
   else $error("mirror-out beat changed or withdrawn before TREADY");
+
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !out_tvalid && out_taken_any |-> {out_tdata, out_tuser} == out_taken_beat)
+  else $error("mirror-out bus differs from its last transfer while TVALID is low");
 
   a_out_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !out_tvalid)
@@ -340,7 +352,7 @@ module hsm_mirror_chk
   else $error("taken sequence number does not count the records taken");
 
   a_taken_released :
-  assert property (@(posedge clk) disable iff (!rst_n) gate |-> taken_seq <= released_next)
+  assert property (@(posedge clk) disable iff (!rst_n) gate |-> !seq_before(released_next, taken_seq))
   else $error("taken sequence number ahead of the messages released");
 
   // ==========================================================================

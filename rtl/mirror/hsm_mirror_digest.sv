@@ -36,13 +36,23 @@ module hsm_mirror_digest
   logic standby;
   logic active;
   logic quiet;
+  logic switched;
   logic clear;
+  logic handover;
 
-  assign primary = cfg.mir_mode == MIR_PRIMARY;
-  assign standby = cfg.mir_mode == MIR_STANDBY;
-  assign active  = primary || standby;
-  assign quiet   = standby && cfg.mir_quiet;
-  assign clear   = cfg.mir_detach || cfg.mir_failover;
+  assign primary  = cfg.mir_mode == MIR_PRIMARY;
+  assign standby  = cfg.mir_mode == MIR_STANDBY;
+  assign active   = primary || standby;
+  assign quiet    = standby && cfg.mir_quiet;
+  assign switched = cfg.mir_detach || cfg.mir_failover;
+
+  // Detach and failover to OFF drop every interval. A failover to PRIMARY
+  // keeps the channels and the boundary queue, because beats of records
+  // taken as a standby can still leave, and each must land in the interval
+  // of its sequence number. The open interval becomes the first of the new
+  // primary, and the bounded ones close without a digest.
+  assign clear    = cfg.mir_detach || (cfg.mir_failover && !primary);
+  assign handover = cfg.mir_failover && primary;
 
   // ==========================================================================
   // Channel taps
@@ -241,7 +251,7 @@ module hsm_mirror_digest
   // Interval close
   // ==========================================================================
 
-  // Finished sequence numbers arrive in order, so the latest is the largest.
+  // Finished sequence numbers arrive in order, so the latest is the furthest.
   // The compare with the head boundary is registered and holds only for the
   // head it was made on, so it is dropped in the cycle the head closes.
   logic                    finished_seen;
@@ -272,7 +282,7 @@ module hsm_mirror_digest
       head_finished <= 1'b0;
     end else if (head_finished || (bounded != '0)) begin
       head_finished <= (bounded != '0) && !close && !clear && finished_seen &&
-          (finished_last >= slot_last[head_slot]);
+          !seq_before(finished_last, slot_last[head_slot]);
     end
   end
 
@@ -280,7 +290,25 @@ module hsm_mirror_digest
   // waits in its slot, and each channel keeps its result there, so the
   // channels never stop for a digest. The boundary queue fills instead.
   assign destination_ready = primary ? (!held_valid || link.own_ready) : (standby && own_room);
-  assign close = head_finished && close_ready[RPT] && close_ready[MD] && destination_ready && !clear;
+  assign close = head_finished && close_ready[RPT] && close_ready[MD] && destination_ready && !switched;
+
+  // Intervals at the head that were bounded before a failover to PRIMARY.
+  // They close before any interval of the new primary, so the held digest
+  // is free while they do.
+  logic [PTR_W-1:0] stale;
+  logic             send;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      stale <= '0;
+    end else if (handover) begin
+      stale <= bounded;
+    end else if (close && (stale != '0)) begin
+      stale <= stale - 1'b1;
+    end
+  end
+
+  assign send = primary && (stale == '0);
 
   assign closed.md_crc = head_crc[MD];
   assign closed.rpt_crc = head_crc[RPT];
@@ -298,13 +326,13 @@ module hsm_mirror_digest
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       held_valid <= 1'b0;
-    end else if ((close && primary) || (held_valid && link.own_ready)) begin
-      held_valid <= close && primary;
+    end else if ((close && send) || (held_valid && link.own_ready)) begin
+      held_valid <= close && send;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (close && primary) begin
+    if (close && send) begin
       held_digest <= closed;
     end
   end
@@ -361,13 +389,15 @@ module hsm_mirror_digest
     end
   end
 
+  // An interval bounded before a failover is not counted, as it gives no
+  // digest to compare or drop
   logic interval_closed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       interval_closed <= 1'b0;
     end else if (interval_closed || close) begin
-      interval_closed <= close;
+      interval_closed <= close && (stale == '0);
     end
   end
 

@@ -11,6 +11,7 @@ bind hsm_mirror_digest hsm_mirror_digest_chk #(
     .primary               (primary),
     .standby               (standby),
     .quiet                 (quiet),
+    .switched              (switched),
     .clear                 (clear),
     .rpt_in_valid          (merger_report.tvalid),
     .rpt_in_ready          (merger_report.tready),

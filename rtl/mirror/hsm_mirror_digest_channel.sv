@@ -66,10 +66,11 @@ module hsm_mirror_digest_channel
 
   // The channel accumulates the interval at position, which runs from the
   // boundary queue head to its tail (the interval not yet bounded). Beats
-  // come in sequence order, so a beat above the last sequence number of its
+  // come in sequence order, so a beat after the last sequence number of its
   // position ends that interval on this channel and of every later bounded
-  // one it passes. Their results wait in the slots for the close. The four
-  // compares run side by side, each against its slot register.
+  // one it passes. Their results wait in the slots for the close. The
+  // compares run side by side, each against its slot register, and take
+  // the order from the sign of the difference, as the numbers wrap.
   logic    [       PTR_W-1:0] window;
   logic    [       SLOTS-1:0] passed;
   logic    [       PTR_W-1:0] advance;
@@ -84,7 +85,7 @@ module hsm_mirror_digest_channel
     advance = '0;
     for (int s = 0; s < SLOTS; s++) begin
       offset[s] = SLOT_INDEX_W'(s) - position[SLOT_INDEX_W-1:0];
-      passed[s] = term_valid && (PTR_W'(offset[s]) < window) && (term_seq > slot_last[s]);
+      passed[s] = term_valid && (PTR_W'(offset[s]) < window) && seq_before(slot_last[s], term_seq);
       advance   = advance + PTR_W'(passed[s]);
     end
   end

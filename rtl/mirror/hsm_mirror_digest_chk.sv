@@ -15,6 +15,7 @@ module hsm_mirror_digest_chk
     input logic                                   primary,
     input logic                                   standby,
     input logic                                   quiet,
+    input logic                                   switched,
     input logic                                   clear,
     input logic                                   rpt_in_valid,
     input logic                                   rpt_in_ready,
@@ -148,7 +149,7 @@ module hsm_mirror_digest_chk
 
   a_boundary_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      boundary_valid && !boundary_ready && !clear |=> clear || (boundary_valid && $stable(
+      boundary_valid && !boundary_ready && !switched |=> switched || (boundary_valid && $stable(
       boundary
   )))
   else $error("boundary changed or withdrawn before it was taken");
@@ -211,18 +212,20 @@ module hsm_mirror_digest_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       boundary_valid && boundary_ready && !clear && boundary_seen |->
       (boundary.interval == boundary_prev.interval + 1'b1) &&
-      (boundary.last_seq > boundary_prev.last_seq))
+      seq_before(boundary_prev.last_seq, boundary.last_seq))
   else $error("boundary interval or last sequence number out of order");
 
   a_finished_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      finished_valid && active && finished_any |-> finished_seq > finished_prev)
+      finished_valid && active && finished_any |-> seq_before(finished_prev, finished_seq))
   else $error("finished sequence numbers out of order");
 
   a_beat_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rpt_leave && active && rpt_seq_any |-> rpt_in_data[2*SEQ_W-1:SEQ_W] >= rpt_seq_prev) and
-      (md_leave && active && md_seq_any |-> md_in_data[2*SEQ_W-1:SEQ_W] >= md_seq_prev))
+      (rpt_leave && active && rpt_seq_any |->
+       !seq_before(rpt_in_data[2*SEQ_W-1:SEQ_W], rpt_seq_prev)) and
+      (md_leave && active && md_seq_any |->
+       !seq_before(md_in_data[2*SEQ_W-1:SEQ_W], md_seq_prev)))
   else $error("channel beats out of sequence order");
 
   // ==========================================================================
@@ -231,7 +234,7 @@ module hsm_mirror_digest_chk
 
   a_close_finished :
   assert property (@(posedge clk) disable iff (!rst_n)
-      close |-> finished_seen && (finished_last >= closed.last_seq) && (bounded != '0))
+      close |-> finished_seen && !seq_before(finished_last, closed.last_seq) && (bounded != '0))
   else $error("interval closed before the merger finished it");
 
   a_close_order :
@@ -242,8 +245,8 @@ module hsm_mirror_digest_chk
   // Every beat of a closed interval has left the term stage
   a_term_after_close :
   assert property (@(posedge clk) disable iff (!rst_n)
-      close_seen |-> (!rpt_term_valid || (rpt_term_seq > close_last)) &&
-      (!md_term_valid || (md_term_seq > close_last)))
+      close_seen |-> (!rpt_term_valid || seq_before(close_last, rpt_term_seq)) &&
+      (!md_term_valid || seq_before(close_last, md_term_seq)))
   else $error("beat of a closed interval still on its way into the CRC");
 
   a_no_crc_off :

@@ -13,8 +13,9 @@ module tb_digest;
   localparam int OWN_DEPTH = BOUNDARY_DEPTH + 2;
   localparam int RECEIVED_DEPTH = 4;
 
-  // Sequence base just below a 32-bit carry, so the compares see both halves
-  localparam logic [SEQ_W-1:0] SEQ_BASE = 64'h0000_0001_FFFF_FFF0;
+  // Sequence base just below a 32-bit carry, so the compares see both halves.
+  // +SEQ_BASE sets another, such as one below the wrap from 2^64 - 1 to 0.
+  logic [SEQ_W-1:0] seq_base = 64'h0000_0001_FFFF_FFF0;
 
   // Check value of CRC-64/ECMA-182 over the nine ASCII digits "123456789"
   localparam logic [CRC_W-1:0] CRC_CHECK = 64'h6C40_DF5F_0B49_7347;
@@ -191,7 +192,7 @@ module tb_digest;
                  ));
           end
           taken_count[c]++;
-          if ((seq < finish_next) || (seq - finish_next >= pending_beats.size())) begin
+          if (seq - finish_next >= SEQ_W'(pending_beats.size())) begin
             fail("beat of a finished or unknown message");
           end else begin
             pending_beats[seq-finish_next]--;
@@ -337,7 +338,7 @@ module tb_digest;
     boundary.interval = interval_num;
     boundary.last_seq = interval_last;
     if (after_finish) begin
-      while (finish_next <= interval_last) @(negedge clk);
+      while (!seq_before(interval_last, finish_next)) @(negedge clk);
       repeat (3) @(negedge clk);
     end
     push_boundary(boundary);
@@ -414,8 +415,8 @@ module tb_digest;
     own_expect.delete();
     received_send.delete();
     first_of.delete();
-    next_seq            = SEQ_BASE;
-    finish_next         = SEQ_BASE;
+    next_seq            = seq_base;
+    finish_next         = seq_base;
     interval_num        = '0;
     interval_records    = 0;
     hold_finish         = 1'b0;
@@ -667,10 +668,13 @@ module tb_digest;
     set_mode(MIR_PRIMARY, 1'b0, 1'b1);
     repeat (20) @(negedge clk);
     expect_count("dropped digests", dropped_seen, queued);
-    if (!cfg.digest_idle) fail("not idle after failover");
+    if (cfg.digest_idle) fail("bounded intervals dropped before the merger finished them");
     received_send.delete();
     hold_finish = 1'b0;
     while (pending_beats.size() != 0) @(negedge clk);
+    repeat (20) @(negedge clk);
+    if (!cfg.digest_idle) fail("intervals bounded before the failover still open");
+    expect_count("own digests of intervals bounded before the failover", own_seen, 0);
 
     // The new primary digests only what follows
     random_rates();
@@ -679,6 +683,7 @@ module tb_digest;
     wait_for("after failover", 20000);
     expect_count("own digests after failover", own_seen, 12);
     expect_count("compared after failover", compared_seen, 0);
+    expect_count("intervals closed", intervals_seen, dropped_seen + own_seen);
 
     $display("failover with received digests and boundaries queued");
     start(MIR_STANDBY, 1'b0);
@@ -693,6 +698,75 @@ module tb_digest;
     if (!link.received_ready) fail("received queue kept after failover");
     expect_count("compared", compared_seen, 0);
     expect_count("dropped", dropped_seen, 0);
+  endtask
+
+  // A new primary's first interval starts after the last boundary it took
+  // as a standby. Records released since then had their beats taken before
+  // the failover, or some of them after it.
+  task automatic test_failover_replay(int rounds);
+    int replayed;
+    for (int round = 0; round < rounds; round++) begin
+      start(MIR_STANDBY, 1'b0);
+      random_rates();
+      port_rate = 50 + $urandom_range(50);
+      run_intervals(1 + $urandom_range(3), 1'b0, 0);
+      replayed = $urandom_range(4);
+      for (int r = 0; r < replayed; r++) add_message(1 + $urandom_range(2), $urandom_range(2));
+      if ($urandom_range(1) == 0) begin
+        wait_for("standby before failover", 20000);
+      end else begin
+        repeat ($urandom_range(12)) @(negedge clk);
+      end
+      set_mode(MIR_PRIMARY, 1'b0, 1'b1);
+      received_send.delete();
+      run_intervals(3, 1'b1, 20);
+      own_rate  = 100;
+      port_rate = 100;
+      wait_for("primary after failover", 20000);
+      expect_count("own digests after failover", own_seen, 3);
+      expect_count("intervals closed", intervals_seen, compared_seen + dropped_seen + own_seen);
+    end
+  endtask
+
+  // Failover under QUIET while the last beats of a bounded interval are
+  // held and its digest never came. They leave after the failover, and no
+  // digest of the new primary counts them.
+  task automatic test_failover_held(int rounds);
+    int held[CHANNELS];
+    int records;
+    for (int round = 0; round < rounds; round++) begin
+      start(MIR_STANDBY, 1'b1);
+      for (int c = 0; c < CHANNELS; c++) peer_count[c] = '1 >> 1;
+      run_intervals(1 + $urandom_range(2), 1'b0, 0);
+      wait_for("QUIET standby", 20000);
+      records = 2 + $urandom_range(3);
+      for (int c = 0; c < CHANNELS; c++) begin
+        held[c]       = 1 + $urandom_range(2);
+        peer_count[c] = channel_count[c] + SEQ_W'(2 * records - held[c]);
+      end
+      // The lower count reaches the gate through its registers first
+      repeat (5) @(negedge clk);
+      for (int r = 0; r < records; r++) add_message(2, 2);
+      hold_received = 1'b1;
+      end_interval(1'b0, 1'b0);
+      repeat (200) @(negedge clk);
+      for (int c = 0; c < CHANNELS; c++) begin
+        expect_count($sformatf("channel %0d beats held", c), int'(channel_count[c] - taken_count[c]),
+                     held[c]);
+      end
+      if (!cfg.mir_held) fail("HELD clear while beats wait");
+      set_mode(MIR_PRIMARY, 1'b0, 1'b1);
+      received_send.delete();
+      hold_received = 1'b0;
+      random_rates();
+      run_intervals(3, 1'b1, 20);
+      own_rate  = 100;
+      port_rate = 100;
+      wait_for("primary after failover under QUIET", 20000);
+      expect_count("own digests after failover", own_seen, 3);
+      expect_count("intervals closed", intervals_seen, compared_seen + dropped_seen + own_seen);
+      check_published();
+    end
   endtask
 
   // ==========================================================================
@@ -712,6 +786,7 @@ module tb_digest;
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "primary";
     if (!$value$plusargs("INTERVALS=%d", intervals)) intervals = 80;
+    void'($value$plusargs("SEQ_BASE=%h", seq_base));
 
     if (crc_text("123456789") != CRC_CHECK) begin
       fail($sformatf("reference CRC %h differs from the check value", crc_text("123456789")));
@@ -732,6 +807,8 @@ module tb_digest;
       "full":     test_full();
       "detach":   test_detach();
       "failover": test_failover();
+      "failover_replay": test_failover_replay(intervals / 4);
+      "failover_held": test_failover_held(intervals / 4);
       "off":      test_off();
       default:    $fatal(1, "unknown test %s", test_name);
     endcase

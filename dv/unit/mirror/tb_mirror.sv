@@ -7,7 +7,8 @@ module tb_mirror;
   import hsm_pkg::*;
 
   localparam int MAX_CYCLES = 200000;
-  localparam logic [SEQ_W-1:0] BASE = 64'h0000_0001_FFFF_FFF0;
+  // SEQ_BASE below a 32-bit carry, or as +BASE gives it
+  logic [SEQ_W-1:0] base = 64'h0000_0001_FFFF_FFF0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -50,7 +51,7 @@ module tb_mirror;
   logic        failover = 1'b0;
 
   assign cfg.run           = run;
-  assign cfg.seq_base      = BASE;
+  assign cfg.seq_base      = base;
   assign cfg.seq_base_load = seq_base_load;
   assign cfg.mir_mode      = mode;
   assign cfg.mir_quiet     = 1'b0;
@@ -116,7 +117,7 @@ module tb_mirror;
     end else begin
       want_q <= $urandom_range(99) < release_rate;
       if (seq_base_load) begin
-        next_seq <= BASE;
+        next_seq <= base;
       end else if (pop || engine.replay_valid) begin
         next_seq <= next_seq + 1'b1;
       end
@@ -274,12 +275,18 @@ module tb_mirror;
   logic          could_close;
   logic          shown_q;
   beat_t         shown_beat_q;
+  logic          taken_any_q;
+  beat_t         taken_beat_q;
+  logic          took_q;
+  logic          wrote_q;
+  int            queued_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       since_fire  <= 0;
       could_close <= 1'b0;
       shown_q     <= 1'b0;
+      taken_any_q <= 1'b0;
     end else begin
       // Same-cycle pass in OFF and PRIMARY
       if (released.fire != (sequenced.fire && (mode != MIR_STANDBY))) begin
@@ -307,7 +314,15 @@ module tb_mirror;
       shown_beat_q <= {out_if.tdata, out_if.tuser};
       if (out_if.tvalid && out_if.tready) begin
         out_beats.push_back({out_if.tdata, out_if.tuser});
+        taken_any_q  <= 1'b1;
+        taken_beat_q <= {out_if.tdata, out_if.tuser};
       end
+      if (!out_if.tvalid && taken_any_q && ({out_if.tdata, out_if.tuser} != taken_beat_q)) begin
+        fail("mirror-out bus differs from the last transfer while TVALID is low");
+      end
+      took_q   <= out_if.tvalid && out_if.tready;
+      wrote_q  <= u_dut.out_push;
+      queued_q <= int'(u_dut.out_count);
       if (link.own_valid && link.own_ready && (mode == MIR_PRIMARY)) begin
         own_sent.push_back(link.own);
       end
@@ -570,8 +585,8 @@ module tb_mirror;
     if (bound_index != link_bounds.size()) begin
       fail("boundary to the digest unit without a beat");
     end
-    if (engine.taken_seq != BASE + fired.size()) begin
-      fail($sformatf("taken_seq %h, want %h", engine.taken_seq, BASE + fired.size()));
+    if (engine.taken_seq != base + fired.size()) begin
+      fail($sformatf("taken_seq %h, want %h", engine.taken_seq, base + fired.size()));
     end
     if (record_strobes != fired.size()) begin
       fail("record count strobes differ from the records sent");
@@ -680,15 +695,15 @@ module tb_mirror;
     records_before = 0;
     beats_after    = 0;
     for (int r = 0; r < records; r++) begin
-      data   = random_message(BASE + r);
+      data   = random_message(base + r);
       key_ts = {$urandom, $urandom};
       beat   = record_beat(data, key_ts);
       if (!faulted && fault_at >= 0 && beat_count >= fault_at) begin
         faulted = 1'b1;
         case (fault_kind)
           1: beat.user.kind = MIR_UNKNOWN;
-          2: beat = boundary_beat(interval + 1, BASE + r - 1);
-          3: beat = boundary_beat(interval, BASE + r + 5);
+          2: beat = boundary_beat(interval + 1, base + r - 1);
+          3: beat = boundary_beat(interval, base + r + 5);
           default: beat = digest_beat(digest_next + 3);
         endcase
       end else if (faulted) begin
@@ -702,7 +717,7 @@ module tb_mirror;
       beat_count++;
       in_interval++;
       if (in_interval == size || (in_interval > 0 && $urandom_range(99) < 5)) begin
-        in_queue.push_back(boundary_beat(interval, BASE + r));
+        in_queue.push_back(boundary_beat(interval, base + r));
         if (faulted) beats_after++;
         beat_count++;
         interval++;
@@ -734,7 +749,7 @@ module tb_mirror;
     if (expect_index != records) begin
       fail($sformatf("standby released %0d of %0d records", expect_index, records));
     end
-    if (engine.next_seq != BASE + records || engine.taken_seq != BASE + records) begin
+    if (engine.next_seq != base + records || engine.taken_seq != base + records) begin
       fail("next_seq or taken_seq does not follow the standby records");
     end
     foreach (link_bounds[i]) begin
@@ -780,10 +795,10 @@ module tb_mirror;
     out_rate       = 100;
     to_release     = 50;
     wait_until_quiet(MAX_CYCLES);
-    if (fired.size() != 50 || fired[0].data.seq != BASE + records) begin
+    if (fired.size() != 50 || fired[0].data.seq != base + records) begin
       fail("new primary does not continue the sequence");
     end
-    if (engine.taken_seq != BASE + records + 50) begin
+    if (engine.taken_seq != base + records + 50) begin
       fail("taken_seq after failover does not count every record");
     end
   endtask
@@ -894,12 +909,66 @@ module tb_mirror;
     end
   endtask
 
+  // Detach at a random cycle of a busy primary, many times over. The last
+  // PRIMARY cycle can take the head with more beats queued behind it, or
+  // write a beat into the empty queue. The bus monitor checks the data in
+  // every cycle that follows.
+  task automatic test_detach_hold(int rounds);
+    int stepped;
+    int written;
+    int sent;
+    stepped = 0;
+    written = 0;
+    for (int round = 0; round < rounds; round++) begin
+      if (round != 0) begin
+        do_reset();
+      end
+      mode          = MIR_PRIMARY;
+      interval_log2 = 5'($urandom_range(2, 5));
+      idle_cycles   = 16'($urandom_range(3, 42));
+      release_rate  = 30 + $urandom_range(70);
+      sink_rate     = 70 + $urandom_range(30);
+      out_rate      = 20 + $urandom_range(80);
+      boundary_rate = 50 + $urandom_range(50);
+      own_rate      = $urandom_range(300);
+      run           = 1'b1;
+      to_release    = 100;
+      wait_cycles(20 + $urandom_range(150));
+      @(negedge clk);
+      if (took_q && (queued_q > 1)) begin
+        stepped++;
+      end
+      if (wrote_q && ((queued_q == 0) || (took_q && (queued_q == 1)))) begin
+        written++;
+      end
+      sent   = out_beats.size();
+      mode   = MIR_OFF;
+      detach = 1'b1;
+      @(negedge clk);
+      detach = 1'b0;
+      wait_until_quiet(5000);
+      if (to_release != 0) begin
+        fail("releases still wait after detach");
+      end
+      if (out_beats.size() - sent > 1) begin
+        fail($sformatf("%0d beats sent after detach", out_beats.size() - sent));
+      end
+    end
+    if ((stepped == 0) || (written == 0)) begin
+      fail($sformatf("detach after a head step %0d times, after a write into an empty queue %0d times",
+                     stepped, written));
+    end
+    $display("detach hold: %0d rounds, %0d after a head step, %0d after a write into an empty queue",
+             rounds, stepped, written);
+  endtask
+
   initial begin
     string test;
     int    seed;
     if (!$value$plusargs("TEST=%s", test)) begin
       test = "primary";
     end
+    void'($value$plusargs("BASE=%h", base));
     do_reset();
     case (test)
       "primary":             test_primary(3000);
@@ -928,6 +997,7 @@ module tb_mirror;
       end
       "off":                 test_off();
       "detach":              test_detach();
+      "detach_hold":         test_detach_hold(80);
       "reset": begin
         // Reset in mid-traffic, then a clean stream from the first cycle
         mode         = MIR_PRIMARY;
