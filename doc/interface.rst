@@ -89,7 +89,7 @@ lists them.
    ``mir_in_tready``       out   1
    ``mir_in_tlast``        in    1         Ignored
    ``mir_in_published``    in    128       The peer's ``mir_out_published``, with
-                                           any delay
+                                           any delay, each value moved whole
    ======================= ===== ========= =========================================
 
 The streams follow AXI4-Stream and AXI4 handshake rules. A source holds its
@@ -422,7 +422,9 @@ Sequence numbers and late messages
 Each released message takes the next 64-bit sequence number. The counter
 is loaded from SEQ_BASE when SEQ_BASE_HI is written while the engine is
 stopped, and counts up by one per release, or on a standby by one per
-record taken from mirror in.
+record taken from mirror in. SEQ_BASE may be any 64-bit value, and the
+number wraps from 2^64 - 1 to 0. A later load while stopped may set a
+lower number.
 
 The release frontier is the largest key released so far. A released
 message whose key is below the frontier is late. A late message is
@@ -441,8 +443,9 @@ the message with ``verdict`` and ``late`` filled in. Record n, counted from
 
    JRN_BASE + (n mod (2^JRN_PAGES_LOG2 x 128)) x 32
 
-The ring holds 2^JRN_PAGES_LOG2 pages of 4 KiB (128 records). A record's
-sequence number is SEQ_BASE plus its index n.
+The ring holds 2^JRN_PAGES_LOG2 pages of 4 KiB (128 records). While
+SEQ_BASE is loaded only before the first message, a record's sequence
+number is SEQ_BASE plus its index n, modulo 2^64.
 
 Records are written in bursts of up to 16 beats that never cross a
 16-record aligned group, so no burst crosses a page. A burst normally
@@ -475,9 +478,14 @@ Instrument table
 Each of the 1,024 instrument entries holds a lane, a lane-local index, a
 band base price, a reference price, a phase, a configured flag, a kind and
 two links. The band of an instrument is ``base`` to ``base + 255`` ticks,
-and the level of a price is ``price - base``. Lane, local index and base may
-be written only while the engine is stopped. The phase and reference price
-change in-band by control messages, between two messages in sequence order.
+and the level of a price is ``price - base``. The base must be at most
+2^31 - 256, so that the price of every level fits the signed 32-bit price
+field. Lane, local index and base may be written only while the engine is
+stopped. The lane and local index of an instrument may change only while it
+has no resting order, and no two configured instruments may share a lane
+and local index. The block checks none of these rules. The phase and
+reference price change in-band by control messages, between two messages in
+sequence order.
 
 An entry of kind 0 is an outright and an entry of kind 1 a spread. A
 configured spread names its front leg in link 0 and its back leg in link 1.
@@ -609,15 +617,16 @@ the firm privilege and its firm owns the order. A replace is rejected with
 INSTRUMENT_MISMATCH when the order rests on another instrument than the
 message names, and the order is left unchanged.
 
-A replace with new quantity 0 is a cancel. A replace at the same price with
-a lower quantity keeps the order's place in its queue. An iceberg keeps its
-display quantity. When it keeps its place, its shown part becomes the
-smaller of the part shown before and the new quantity, so it never gains
-shown quantity ahead of orders behind it. When it moves, it shows
-min(display, open) as a new order does. Any other replace
-moves the order to the tail of its new level with the same order ID, and
-the order matches if it now crosses. A replace that is post-only and would
-cross is rejected with POST_ONLY and the order is left unchanged.
+A replace with new quantity 0 is a cancel, whatever its price within the
+band and its flags. A replace at the same price with a lower quantity keeps
+the order's place in its queue. An iceberg keeps its display quantity. When
+it keeps its place, its shown part becomes the smaller of the part shown
+before and the new quantity, so it never gains shown quantity ahead of
+orders behind it. When it moves, it shows min(display, open) as a new order
+does. Any other replace moves the order to the tail of its new level with
+the same order ID, and the order matches if it now crosses. A replace that
+is post-only and would cross is rejected with POST_ONLY and the order is
+left unchanged.
 
 Auction
 -------
@@ -988,7 +997,11 @@ beats and, in bits 127:64, the number of market-data beats that have left
 the engine since reset. A beat has left when the output port has taken it,
 or when a QUIET standby has consumed it. The counts run in every mode,
 read 0 after reset and otherwise never decrease. ``mir_in_published``
-takes the peer's counts with any delay.
+takes the peer's counts with any delay. Every value on it must be one that
+the peer's ``mir_out_published`` held, all 128 bits from one sample, so a
+count that crosses clocks is moved whole. A count passed bit by bit
+through synchronizers can show a value above the peer's, and a QUIET
+standby would then consume beats that the primary never published.
 
 A standby with MIRROR_CTRL.QUIET set holds ``rpt_tvalid`` and
 ``md_tvalid`` low. It consumes a beat of a channel internally while the
@@ -1063,7 +1076,9 @@ table gives the map.
                                                    [1] JRN_ERROR; [2] JRN_IDLE, the journal
                                                    holds no record
    0x00C   PORT_ENABLE           RW     0          [15:0] one bit a port
-   0x010   LANE_ENABLE           RW     0          [3:0] one bit a lane
+   0x010   LANE_ENABLE           RW     0          [3:0] one bit a lane. The bits of lanes
+                                                   that the build does not have read 0 and
+                                                   ignore writes
    0x014   HOLD_WINDOW           RW     0          [12:0] ns
    0x018   MAX_QUANTITY          RW     0xFFFF     [15:0]
    0x01C   ACTIVITY              RW     0x7        [0] journal, [1] report channel,
@@ -1091,7 +1106,8 @@ table gives the map.
    0x094   SESS_FLAGS            RW     0          [0] configured, [1] enabled, [2] killed
    0x098   SESS_CMD              WO     ..         1 read entry, 2 write entry
    0x0A0   INSTR_INDEX           RW     0          [9:0] instrument
-   0x0A4   INSTR_BASE            RW     0          Band base price, signed
+   0x0A4   INSTR_BASE            RW     0          Band base price, signed, at most
+                                                   2^31 - 256
    0x0A8   INSTR_REF             RW     0          Reference price, signed
    0x0AC   INSTR_INFO            RW     0          [1:0] lane, [9:2] local index,
                                                    [11:10] phase, [12] configured,
@@ -1115,8 +1131,8 @@ table gives the map.
    0x0E0   MIRROR_LAST_COMPARED  RO     0          Number of the last compared interval
    0x100   CNT_RELEASED          RO     0          Messages released (LO, HI at +4)
    0x108   CNT_LATE              RO     0          Late messages
-   0x110   CNT_STALL_JOURNAL     RO     0          Cycles the journal held a release
-   0x118   CNT_STALL_ROUTER      RO     0          Cycles the router held a release
+   0x110   CNT_STALL_JOURNAL     RO     0          Cycles a release waited for the journal
+   0x118   CNT_STALL_ROUTER      RO     0          Cycles a release waited for the router
    0x120   CNT_REPORTS           RO     0          Execution reports sent
    0x128   CNT_REJECTS           RO     0          Reject reports sent
    0x130   CNT_FILLS             RO     0          Fills
@@ -1131,11 +1147,14 @@ table gives the map.
    0x400   LANE_CNT              RO     ..         Per-lane counters, see below
    ======= ===================== ====== ========== =========================================
 
-A release held by the mirror-out queue of a primary counts in both
-CNT_STALL_JOURNAL and CNT_STALL_ROUTER, because the mirror holds it back by
-lowering both readies. MIRROR_STATUS and the mirror counters are readable
-in every mode. The following table gives the fields of MIRROR_STATUS. The sticky fields are
-cleared only by reset.
+CNT_STALL_JOURNAL counts every cycle in which the journal's ready is low
+while a message waits in the sequencer's output register, or a message due
+for release waits in front of an empty one, whatever the router's ready.
+CNT_STALL_ROUTER counts the same cycles for the router's ready. A release
+held by the mirror-out queue of a primary counts in both, because the
+mirror holds it back by lowering both readies. MIRROR_STATUS and the mirror
+counters are readable in every mode. The following table gives the fields
+of MIRROR_STATUS. The sticky fields are cleared only by reset.
 
 .. table:: MIRROR_STATUS fields
 
@@ -1347,7 +1366,9 @@ port accepts or offers a transfer. After reset the registers hold their
 reset values, every session and instrument is unconfigured, every queue is
 empty, both channel sequence numbers and both published counts start from
 0, the journal record index starts from 0 and the next sequence number is
-0. MIRROR_CTRL.MODE is OFF, so mirror in takes and discards beats from the
+0. Bursts outstanding on the journal port at reset are forgotten, so the
+journal's AXI4 subordinate must be reset together with the engine.
+MIRROR_CTRL.MODE is OFF, so mirror in takes and discards beats from the
 first cycle after reset. Tables must be loaded again after reset. No RAM
 content is relied on. An access on any port in the first cycle after reset
 is handled normally.

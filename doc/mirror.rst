@@ -150,7 +150,9 @@ because both roles count the boundaries in one counter.
 
 Interval 0 covers the sequence numbers from SEQ_BASE to its last sequence
 number, and interval k + 1 those from the last sequence number of interval
-k plus one to its own. A standby takes its boundaries from the BOUNDARY
+k plus one to its own. Sequence numbers are ordered modulo 2^64 in these
+ranges and in the merger's record-taken gate, because the numbers in flight
+span far less than 2^63. A standby takes its boundaries from the BOUNDARY
 beats and uses neither INTERVAL nor MIRROR_IDLE, so both engines close each
 interval after the same message. Idle closes depend on timing, so
 boundaries may fall differently from run to run, while reports, market data
@@ -339,7 +341,7 @@ No cycle of waits forms across the pair, for the following reasons.
   digest only after they left its ports.
 * The own-digest queue holds the primary's boundary-queue depth plus two.
   When the standby takes boundary j it has already received every primary
-  digest up to j - 6, because at most five (B + 1) intervals before j can
+  digest up to j - 10, because at most nine (B + 1) intervals before j can
   have left their boundary on the primary's mirror out without their
   digest, and mirror out is in order. The own-digest queue therefore always
   has room when an interval closes.
@@ -483,22 +485,25 @@ two cycles of the write the following happens.
 * Beats still queued in mirror in, which can only be boundaries and
   digests, are discarded and counted in CNT_MIR_DISCARDED.
 * The digest unit drops every own digest that has not been compared and
-  counts each in CNT_MIR_DROPPED. It clears the received-digest queue and
-  the boundary queue. MIRROR_LAST_COMPARED, the mismatch bits and the
-  failing-interval registers keep their values.
+  counts each in CNT_MIR_DROPPED, and clears the received-digest queue. A
+  failover to OFF also clears the boundary queue. MIRROR_LAST_COMPARED,
+  the mismatch bits and the failing-interval registers keep their values.
 * The held output beats leave on the output ports (section 6).
 
 The number of records taken on mirror out (``taken_seq``) also steps with
 every record released on a standby, so after a failover to PRIMARY the
 record-taken gate stands at the next sequence number and never waits for a
-message replayed before the failover. A new
-primary starts a fresh interval with its next release. Its record count
-starts from zero, its interval numbers continue after the last boundary
-that it took as a standby, and its first interval covers the sequence
-numbers after that boundary, the records replayed since included. A
-failover to OFF is the usual case, because no standby can attach to the
-new primary without a reset of both engines. A new PRIMARY sends on mirror
-out, so the peer's mirror in must take beats, as an engine in OFF or
+message replayed before the failover. A new primary starts a fresh interval
+with its next release. Its record count starts from zero, and its interval
+numbers continue after the last boundary that it took as a standby. Each
+channel keeps its running digest and interval position across the failover,
+so the first interval covers every beat whose global sequence number lies
+after that boundary, beats of the records replayed since included. A beat
+of an earlier interval that leaves after the failover belongs to that
+earlier interval, which closes without a digest once the merger has
+finished it and counts in none of the mirror counters. A failover to OFF is the usual case, because no standby can attach
+to the new primary without a reset of both engines. A new PRIMARY sends on
+mirror out, so the peer's mirror in must take beats, as an engine in OFF or
 PRIMARY does.
 
 11. Failover Sequence

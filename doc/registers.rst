@@ -64,7 +64,7 @@ and the following table gives its fields.
    ======== ============= ======= ==============================================
 
 ID therefore reads 0x48530101 for version 1.1, the release that adds
-implied spread matching. STATUS reads 1 once every
+implied spread matching. STATUS reads 5 (IDLE and JRN_IDLE) once every
 unit reports idle after reset. NEXT_SEQ, JRN_COMMIT and JRN_STATUS show
 unit status and read 0 after reset because the units reset their own
 values. STATUS.JRN_IDLE is set while the journal holds no record, buffered
@@ -98,9 +98,9 @@ A value written while the journal sleeps is therefore taken when it wakes.
 
 A write to KILL_SESSION raises ``kill_req`` for the port in bits 11:8 of the
 session and sets ``kill_session``. The request stays high until that port
-raises its ``kill_ack``. Only one kill is pending at a time. The ingress
-units do not inject the kill yet, so a second KILL_SESSION write fails with
-PSLVERR until they do. A standby refuses every KILL_SESSION write, because
+raises its ``kill_ack``, once it has injected the kill. Only one kill is
+pending at a time, so a second KILL_SESSION write before that completes
+with PSLVERR. A standby refuses every KILL_SESSION write, because
 an injected kill would exist on the standby alone.
 
 4 Activity Enables

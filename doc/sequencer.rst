@@ -210,8 +210,10 @@ stat.released       Strobe one cycle after each release
 stat.late           Strobe one cycle after each late release (never for an
                     injected message)
 stat.late_port      Port of that release, valid with stat.late
-stat.stall_journal  Output valid and journal_ready low, per cycle
-stat.stall_router   Output valid and router_ready low, per cycle
+stat.stall_journal  journal_ready low while a message waits in the output
+                    register or a due winner in front of an empty one,
+                    whatever router_ready is, per cycle
+stat.stall_router   The same for router_ready, whatever journal_ready is
 ==================  ===========================================================
 
 9 Timing and latency
@@ -347,7 +349,8 @@ The following choices were made where the rules leave room.
   missed.
 * The frontier is updated without a comparison: a key that is not below the
   frontier is the new maximum.
-* The stall strobes count cycles in which the output is valid and that ready
-  is low, so a cycle with both low counts in both.
+* The stall strobes also count a due winner held in front of an empty
+  output register, because a pop needs both readies. A cycle with both
+  readies low counts in both.
 * Pops and the output are gated by ``rst_n``, because the synchronous reset
   of the registers takes effect one cycle after ``rst_n`` falls.

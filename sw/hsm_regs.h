@@ -158,6 +158,7 @@
 #define HSM_SESS_DEPTH_MASK            0xFFFFFFF0u
 
 #define HSM_INSTR_INDEX_MASK           0x000003FFu
+#define HSM_INSTR_BASE_MAX             0x7FFFFF00u
 #define HSM_INSTR_INFO_LANE_MASK       0x00000003u
 #define HSM_INSTR_INFO_LANE_SHIFT      0u
 #define HSM_INSTR_INFO_LOCAL_MASK      0x000003FCu
@@ -228,7 +229,8 @@
 #define HSM_CMD_WRITE                  2u
 
 /* ============================================================================
- * Reset values (all others are 0, and FREE_SLOTS reads the lane size)
+ * Reset values (all others are 0, STATUS reads IDLE and JRN_IDLE, and
+ * FREE_SLOTS reads the lane size)
  * ============================================================================
  */
 
