@@ -249,9 +249,9 @@ mutants:
 # Each entry is module:instances. Paths between units are covered by the
 # port budgets of UNIT_SDC here, and timed whole in the one-lane build.
 SYNTH_UNITS := hsm_lane:4 hsm_ingress:16 hsm_sequencer:1 hsm_journal:1 hsm_router:1 \
-               hsm_out_merger:1 hsm_csr:1
+               hsm_out_merger:1 hsm_csr:1 hsm_mirror:1 hsm_mirror_digest:1
 UNIT_SDC    := syn/hsm_unit.sdc
-UNIT_PATHS  := u_sequencer u_router u_merger u_journal u_csr g_lane g_ingress
+UNIT_PATHS  := u_sequencer u_router u_merger u_journal u_csr u_mirror u_digest g_lane g_ingress
 
 synth:
 	rm -rf $(BUILD)/synth && mkdir -p $(BUILD)/synth

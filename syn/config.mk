@@ -95,6 +95,11 @@ UTILIZATION_router         = 35
 PINS_H_csr                 = M4 M6
 PINS_V_csr                 = M5 M7
 
+# The mirror link has 2,678 port bits, past the 2,456 pin places of one layer each way
+UTILIZATION_mirror         = 40
+PINS_H_mirror              = M4 M6
+PINS_V_mirror              = M5 M7
+
 export CORE_UTILIZATION    = $(or $(UTILIZATION_$(HSM_LAYOUT)),$(UTILIZATION_DEFAULT))
 export PLACE_DENSITY       = $(or $(DENSITY_$(HSM_LAYOUT)),$(DENSITY_DEFAULT))
 export IO_PLACER_H         = $(or $(PINS_H_$(HSM_LAYOUT)),$(PINS_H_DEFAULT))

@@ -13,3 +13,5 @@ rtl/pnr/hsm_pnr_sweep.sv
 rtl/pnr/hsm_pnr_uncross.sv
 rtl/pnr/hsm_pnr_matcher.sv
 rtl/pnr/hsm_pnr_implied.sv
+rtl/pnr/hsm_pnr_mirror.sv
+rtl/pnr/hsm_pnr_mirror_digest.sv
