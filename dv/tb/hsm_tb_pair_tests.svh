@@ -596,6 +596,12 @@ class hsm_tb_pair_tests extends hsm_tb_pair_base;
     for (int p = 0; p < PORTS; p++) for (int k = 4; k < 8; k++)
       if (traffic.shadow_sequencer.killed[p * 256 + k]) kill_targets.push_back(p * 256 + k);
 
+    // Drain the first half before the hold. The opening walk keeps the
+    // router busy for thousands of cycles while the ports queue that half,
+    // and a hold then stops the merger inside the walk, so the APB kill
+    // never leaves its port.
+    if (hold_outputs) env.drain();
+
     read_mirror(env, view);
     begin
       int accepted = 0, waiting = 0;
@@ -637,7 +643,28 @@ class hsm_tb_pair_tests extends hsm_tb_pair_base;
     expect_true(behind_after > 0, "timestamps below the frontier rejected on the new primary");
     if (kill_targets.size() > 0) expect_true(killed_after > 0, "killed sessions stay killed on the new primary");
     expect_true(env.book.fill_count > 0, "fills present");
+    if (hold_outputs) begin
+      check_held(name, "reports", env.report_monitor.beats, standby.report_monitor.beats, env.book.reports);
+      check_held(name, "updates", env.md_monitor.beats, standby.md_monitor.beats, env.book.updates);
+    end
   endtask
+
+  // Beats of mirrored records that the old primary held at failover. Its
+  // counts stood still from the hold on, so a QUIET standby consumed exactly
+  // the beats below them and its first beat after failover is the next one.
+  function void check_held(string name, string what, logic [255:0] old_beats[$], logic [255:0] new_beats[$],
+                           logic [255:0] expected[$]);
+    longint gate = env.config_.seq_base + mirrored_records;
+    int owed = 0;
+    foreach (expected[i]) if (longint'(expected[i][127:64]) < gate) owed++;
+    $display("%s: old primary published %0d of the %0d %s of mirrored records, held %0d", name, old_beats.size(),
+             owed, what, owed - old_beats.size());
+    expect_true(owed > old_beats.size(), $sformatf("%s: %s of mirrored records still held at failover", name, what));
+    if (!quiet) return;
+    expect_true(new_beats.size() > 0 && new_beats[0][63:0] == 64'(old_beats.size()),
+                $sformatf("%s: new primary's first %s beat is channel beat %0d, old primary published %0d", name,
+                          what, new_beats.size() > 0 ? int'(new_beats[0][63:0]) : -1, old_beats.size()));
+  endfunction
 
   // ==========================================================================
   // Primary reset at a phase of an interval, then failover
