@@ -197,7 +197,7 @@ coverage:
 	rm -rf $(COV_DIR)/test $(COV_DIR)/coverage.dat && mkdir -p $(COV_DIR)
 	@status=0; \
 	SIM_RUN='$(COV_RUN)' SIM_BUILD=true SIM_FAIL_PATTERN='%(Error|Fatal)' \
-	  $(PYTHON) dv/run_tests.py --build $(COV_DIR) --jobs $(JOBS) --filter '$(COV_FILTER)' \
+	  $(PYTHON) dv/run_tests.py --build $(COV_DIR) --run coverage --jobs $(JOBS) --filter '$(COV_FILTER)' \
 	  --build-command '$(COV_BUILD)' --build-jobs 2 --build-first '$(subst $(COV_SPACE),$(COV_COMMA),$(COV_FIRST))' \
 	  $(COV_ALIASES) > $(COV_DIR)/tests.log || status=1; \
 	grep -Ev '^PASS ' $(COV_DIR)/tests.log || true; \

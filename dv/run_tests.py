@@ -10,7 +10,9 @@ to the repository root), top module, seed, then any number of plusargs
 timeout=N.  Lines starting with # are comments.
 
 A test passes when the simulator exits 0, its log holds the line TEST PASSED
-and no line matches the failure pattern.  The simulator command comes from
+and no line matches the failure pattern. A test listed in dv/known_issues.txt
+for this run (--run) is reported as KNOWN when every failing line of its log
+matches the failure that its line names; any other failure fails the run.  The simulator command comes from
 the environment (see tools/tools.mk), so this script names no tool.
 
 With --build-command the tests are grouped by file list and top, each group
@@ -86,16 +88,50 @@ def parse_lists(root, lists=None):
     return tests, errors
 
 
-def parse_known_issues(root):
-    known = {}
+class Known:
+    """One line of the known-issue list.
+
+    runs names the runner runs that the line concerns (all, or a comma
+    separated list such as test or coverage), and failure is a regular
+    expression that every failing line of the test's log must match.
+    """
+
+    def __init__(self, runs, failure, reason):
+        self.runs = runs
+        self.failure = re.compile(failure)
+        self.reason = reason
+
+    def concerns(self, run):
+        return self.runs == "all" or run in self.runs.split(",")
+
+    def excuses(self, status, failures):
+        return status == "fail" and bool(failures) and all(self.failure.search(f) for f in failures)
+
+
+def parse_known_issues(root, run):
+    """Return the known issues of this run by test name, missed targets, errors."""
+    known, targets, errors = {}, {}, []
     path = root / "dv" / "known_issues.txt"
-    if path.exists():
-        for raw in path.read_text().splitlines():
-            if not raw.strip() or raw.lstrip().startswith("#"):
-                continue
-            name, _, reason = raw.partition("\t")
-            known[name.strip()] = reason.strip()
-    return known
+    if not path.exists():
+        return known, targets, errors
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        if not raw.strip() or raw.lstrip().startswith("#"):
+            continue
+        fields = [field.strip() for field in raw.split("\t")]
+        if fields[0].startswith("make ") and len(fields) == 2:
+            targets[fields[0]] = fields[1]
+            continue
+        if len(fields) != 4 or not all(fields):
+            errors.append(f"dv/known_issues.txt:{number}: expected name, runs, failure, reason")
+            continue
+        try:
+            entry = Known(*fields[1:])
+        except re.error as error:
+            errors.append(f"dv/known_issues.txt:{number}: failure pattern: {error}")
+            continue
+        if entry.concerns(run):
+            known[fields[0]] = entry
+    return known, targets, errors
 
 
 def expand(template, test):
@@ -203,19 +239,24 @@ def run_held(command, workdir, log, timeout):
 
 
 def judge_log(log, fail_pattern):
+    """Return (passed, detail, every failing line)."""
     passed_line = False
+    failures = []
     for line in Path(log).read_text(errors="replace").splitlines():
         if fail_pattern.search(line):
-            return False, line.strip()[:160]
-        if line.strip() == PASS_LINE:
+            failures.append(line.strip())
+        elif line.strip() == PASS_LINE:
             passed_line = True
+    if failures:
+        return False, failures[0][:160], failures
     if not passed_line:
-        return False, f"no '{PASS_LINE}' line"
-    return True, ""
+        return False, f"no '{PASS_LINE}' line", failures
+    return True, "", failures
 
 
 def run_test(test, root, build, settings, build_check=False):
-    """Return (status, detail, seconds); status is pass, fail, timeout or build."""
+    """Return (status, detail, seconds, failing lines); status is pass, fail,
+    timeout or build."""
     workdir = build / "test" / test.name
     prepare_workdir(root, workdir)
     seconds = 0.0
@@ -223,18 +264,18 @@ def run_test(test, root, build, settings, build_check=False):
         code, seconds = run_command(expand(settings["build"], test), workdir,
                                     workdir / "build.log", test.timeout)
         if code != 0:
-            return "build", "does not build (build.log)", seconds
+            return "build", "does not build (build.log)", seconds, []
     code, elapsed = run_command(expand(settings["run"], test), workdir,
                                 workdir / "sim.log", test.timeout)
     seconds += elapsed
     if code is None:
-        return "timeout", f"over {test.timeout} s", seconds
-    ok, detail = judge_log(workdir / "sim.log", settings["fail"])
+        return "timeout", f"over {test.timeout} s", seconds, []
+    ok, detail, failures = judge_log(workdir / "sim.log", settings["fail"])
     if code != 0:
-        return "fail", f"exit code {code}" + (f": {detail}" if detail else ""), seconds
+        return "fail", f"exit code {code}" + (f": {detail}" if detail else ""), seconds, failures
     if not ok:
-        return "fail", detail, seconds
-    return "pass", "", seconds
+        return "fail", detail, seconds, failures
+    return "pass", "", seconds, failures
 
 
 def run_groups(args, selected, root, build, pool, run_one, report, lock):
@@ -259,7 +300,7 @@ def run_groups(args, selected, root, build, pool, run_one, report, lock):
             if code == 0:
                 runs.append(pool.submit(run_one, test))
             else:
-                report(test, "build", f"no build ({logs / (name + '.log')})", 0.0)
+                report(test, "build", f"no build ({logs / (name + '.log')})", 0.0, [])
 
     first = [p for p in args.build_first.split(",") if p]
     with concurrent.futures.ThreadPoolExecutor(max(1, args.build_jobs)) as builder:
@@ -296,6 +337,8 @@ def main():
                         help="build names (list-top globs, comma separated) to start first")
     parser.add_argument("--build-alias", action="append", default=[],
                         help="LIST=OTHER runs the tests of LIST on the build of OTHER")
+    parser.add_argument("--run", default="test",
+                        help="name of this run, which selects its known issues")
     args = parser.parse_args()
 
     root = args.root.resolve()
@@ -320,24 +363,28 @@ def main():
         print("no tests registered")
 
     settings = simulator_settings()
-    known = parse_known_issues(root)
-    for name in sorted(set(known) - set(tests)):
-        if name.startswith("make "):
-            print(f"known issue, missed target: {name} ({known[name]})")
-        else:
-            print(f"known issue names no test: {name}")
+    known, targets, known_errors = parse_known_issues(root, args.run)
+    errors += known_errors
+    for error in known_errors:
+        print(f"ERROR {error}")
+    for name, reason in targets.items():
+        print(f"known issue, missed target: {name} ({reason})")
+    if not args.tests:
+        for name in sorted(set(known) - set(tests)):
+            print(f"ERROR known issue names no test: {name}")
+            errors.append(name)
     results = {}
     lock = threading.Lock()
 
-    def report(test, status, detail, seconds):
+    # A listed test's failure is known only if every failing line is the one
+    # its line names. Any other failure, a time-out or a build error fails.
+    def report(test, status, detail, seconds, failures):
         with lock:
+            if status != "pass" and test.name in known and known[test.name].excuses(status, failures):
+                status = "known"
             results[test.name] = status
-            if status != "pass" and test.name in known:
-                word = "KNOWN"
-            else:
-                word = status.upper()
             note = f"  {detail}" if detail else ""
-            print(f"{word:8} {test.name:32} {seconds:7.1f} s{note}", flush=True)
+            print(f"{status.upper():8} {test.name:32} {seconds:7.1f} s{note}", flush=True)
 
     def run_one(test):
         report(test, *run_test(test, root, build, settings))
@@ -350,12 +397,12 @@ def main():
                 future.result()
 
     passed = [n for n, s in results.items() if s == "pass"]
-    known_failed = [n for n, s in results.items() if s != "pass" and n in known]
+    known_failed = [n for n, s in results.items() if s == "known"]
     known_passed = [n for n in passed if n in known]
-    failed = [n for n, s in results.items() if s != "pass" and n not in known]
+    failed = [n for n, s in results.items() if s not in ("pass", "known")]
     print()
     for name in known_failed:
-        print(f"known issue, still failing: {name} ({known[name]})")
+        print(f"known issue, still failing: {name} ({known[name].reason})")
     for name in known_passed:
         print(f"known issue, now passing: {name}")
     for name in sorted(failed):
