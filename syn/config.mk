@@ -112,9 +112,11 @@ export CORE_MARGIN         = 2
 export REMOVE_ABC_BUFFERS  = 1
 
 # Hold is repaired against parasitics estimated before routing, and the
-# routed wires of the output paths came out a few ps faster than that at
-# BC, so repair aims 20 ps past the port minimum.
-export HOLD_SLACK_MARGIN   = 20
+# routed output paths came out up to 23 ps faster than that at BC, so
+# repair aims 50 ps past the port minimum. Where the default buffer limit
+# stops it after the clock tree, hold_repair.tcl repairs again.
+export HOLD_SLACK_MARGIN   = 50
+export POST_CTS_TCL        = $(HSM_ROOT)/syn/hold_repair.tcl
 
 # ----------------------------------------------------------------------------
 # Reports

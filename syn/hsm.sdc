@@ -51,6 +51,14 @@ set_input_delay -min $input_min -clock $port_clock $data_inputs
 set_output_delay -max $output_max -clock $port_clock $data_outputs
 set_output_delay -min $output_min -clock $port_clock $data_outputs
 
+# Port to port
+# A path from an input straight to an output, such as a pass-through wire
+# or an output gated with rst_n, is held at the output of the block that
+# drives the input, whose own minimum already covers the capture hold. It
+# gets no second hold check here, where it would need padding for a
+# register that is not on it.
+set_false_path -hold -from $data_inputs -to $data_outputs
+
 # Reset before layout
 # rst_n reaches every control flop and stays unbuffered until placement,
 # so synthesis would see one huge net and relax the whole clock. Synthesis
