@@ -284,9 +284,9 @@ module hsm_csr
     end
   end
 
-  assign apb.pready  = ready_q;
+  assign apb.pready  = rst_n && ready_q;
   assign apb.prdata  = prdata_q;
-  assign apb.pslverr = pslverr_q && ready_q;
+  assign apb.pslverr = rst_n && pslverr_q && ready_q;
 
   // ==========================================================================
   // Read decode

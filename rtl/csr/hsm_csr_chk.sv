@@ -41,8 +41,8 @@ module hsm_csr_chk
   // ==========================================================================
 
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !pready)
-  else $error("PREADY high after a reset cycle");
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr)
+  else $error("PREADY or PSLVERR high in reset");
 
   a_ready_in_transfer :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)

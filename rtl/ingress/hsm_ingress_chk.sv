@@ -303,10 +303,10 @@ module hsm_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n) replay |-> ##5 !queued)
   else $error("standby record moved a port counter");
 
+  // Started at the record, so a reset before the check cancels it
   a_replay_watermark :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      replay, 4
-  ) |-> watermark >= $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay |-> ##4 watermark >= $past(
       replay_key, 4
   ))
   else $error("watermark below the key of a standby record");
@@ -321,9 +321,8 @@ module hsm_ingress_chk
   else $error("failover raise not taken");
 
   a_failover_watermark :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      lift, 3
-  ) |-> watermark >= $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lift |-> ##3 watermark >= $past(
       frontier_ts, 3
   ))
   else $error("watermark below the frontier after failover");

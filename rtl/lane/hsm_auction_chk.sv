@@ -123,8 +123,9 @@ module hsm_auction_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) result_valid && crossed |-> volume != '0)
   else $error("auction cross with zero volume");
 
+  // The reset clears the fields, so the first cycle after it is skipped
   a_result_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !result_valid |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !result_valid |-> $stable(
       {crossed, price_level, volume, imbalance, surplus_side}
   ))
   else $error("auction result fields changed outside a result");

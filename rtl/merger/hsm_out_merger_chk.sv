@@ -137,7 +137,7 @@ module hsm_out_merger_chk
 
   a_entry_seq_increasing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_load && seen_entry |-> order_head.seq > last_entry_seq)
+      entry_load && seen_entry |-> seq_before(last_entry_seq, order_head.seq))
   else $error("order entries not in increasing sequence order");
 
   a_entry_load_when_free :
@@ -416,14 +416,16 @@ module hsm_out_merger_chk
   // ==========================================================================
 
   // The mirror raises the gate only while the engine is stopped and empty,
-  // and taken_seq never falls while it is set
+  // and taken_seq never falls while it is set. Sequence numbers are
+  // ordered across the wrap from 2^64 - 1 to 0.
   a_gate_load :
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_load && gate |-> order_head.seq < taken_seq)
+      entry_load && gate |-> seq_before(order_head.seq, taken_seq))
   else $error("entry loaded before mirror out took its record");
 
   a_gate_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) take && gate |-> entry_seq < taken_seq)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && gate |-> seq_before(entry_seq, taken_seq))
   else $error("message drained before mirror out took its record");
 
   a_taken_monotonic :
@@ -433,8 +435,8 @@ module hsm_out_merger_chk
       seq_base_load
   ) && !$past(
       seq_base_load, 2
-  ) |-> taken_seq >= $past(
-      taken_seq
+  ) |-> !seq_before(
+      taken_seq, $past(taken_seq)
   ))
   else $error("taken sequence number fell while the gate was set");
 
@@ -460,8 +462,8 @@ module hsm_out_merger_chk
       finish_in_order <= !finished_valid ||
           ((finish_expect.size() != 0) && (finish_expect[0] == finished_seq));
       finish_after_beats <= !finished_valid ||
-          (((report_expect.size() == 0) || (report_expect[0].seq > finished_seq)) &&
-           ((md_expect.size() == 0) || (md_expect[0].seq > finished_seq)));
+          (((report_expect.size() == 0) || seq_before(finished_seq, report_expect[0].seq)) &&
+           ((md_expect.size() == 0) || seq_before(finished_seq, md_expect[0].seq)));
       finish_all_reported <= !finish_idle || (finish_expect.size() == (finished_valid ? 1 : 0));
       if (finished_valid && (finish_expect.size() != 0)) begin
         void'(finish_expect.pop_front());

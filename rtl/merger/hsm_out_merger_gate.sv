@@ -35,9 +35,9 @@ module hsm_out_merger_gate
   logic               cand_shift;
   logic         [1:0] cand_count;
 
-  // Record compare
+  // Record compare, in wrap order
   for (genvar c = 0; c < CANDIDATES; c++) begin : g_compare
-    assign cand_taken[c] = cand[c].seq < taken_seq;
+    assign cand_taken[c] = seq_before(cand[c].seq, taken_seq);
   end
 
   // Load and fill

@@ -169,16 +169,23 @@ bind hsm_csr_tables hsm_hold_chk #(
     .data ({session_tables[0].write, session_tables[0].addr, session_tables[0].wdata})
 );
 
-// Register settings with a load strobe
+// Sequence base. The register drives the setting directly, and the
+// sequencer and the mirror take it at the load pulse, so it may change only
+// in the cycle after the setup cycle of a write to SEQ_BASE_LO or
+// SEQ_BASE_HI.
 
-bind hsm_top hsm_hold_chk #(
-    .WIDTH(hsm_pkg::SEQ_W)
+bind hsm_csr hsm_hold_chk #(
+    .WIDTH  (hsm_pkg::SEQ_W),
+    .LATENCY(1)
 ) u_hold_seq_base (
     .clk  (clk),
     .rst_n(rst_n),
-    .valid(cfg.seq_base_load),
+    .valid(apb.psel && !apb.penable && apb.pwrite &&
+           ((apb.paddr == ADDR_SEQ_BASE_LO) || (apb.paddr == ADDR_SEQ_BASE_HI))),
     .data (cfg.seq_base)
 );
+
+// Register settings with a load strobe
 
 bind hsm_top hsm_hold_chk #(
     .WIDTH(hsm_pkg::SEQ_W)

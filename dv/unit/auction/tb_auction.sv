@@ -664,6 +664,33 @@ module tb_auction;
     random_books(20);
   endtask
 
+  // Reset of one to three cycles while idle after a crossing result, which
+  // the reset clears, then an uncross started in the first cycle after it
+  task automatic reset_idle();
+    book_t book;
+    for (int round = 0; round < 12; round++) begin
+      book = empty_book($sformatf("crossing before idle reset %0d", round), 125);
+      book.bid[130]   = 5;
+      book.offer[120] = 3;
+      uncross(book);
+      while (busy) @(negedge clk);
+      repeat ($urandom_range(6)) @(negedge clk);
+      rst_n = 1'b0;
+      repeat ((round % 3) + 1) @(negedge clk);
+      if (crossed !== 1'b0 || price_level !== '0 || volume !== '0 || imbalance !== '0 ||
+          surplus_side !== 1'b0) begin
+        errors++;
+        handshake_errors++;
+        $display("ERROR: result fields not cleared by the reset of round %0d", round);
+      end
+      rst_n = 1'b1;
+      book = random_book(round % 8, round);
+      book.name = $sformatf("first cycle after idle reset %0d", round);
+      uncross(book);
+    end
+    random_books(5);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -686,6 +713,7 @@ module tb_auction;
       "directed": directed();
       "random":   random_books(count);
       "reset":    reset_mid();
+      "reset_idle": reset_idle();
       default: begin
         errors++;
         $display("ERROR: unknown test %s", test);

@@ -183,6 +183,19 @@ module tb_csr
     errors++;
   endfunction
 
+  // No transfer completes in a reset cycle, the first one after power-up
+  // included, where the register behind PREADY still holds a random value
+  int reset_accesses;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (apb.pready !== 1'b0 || apb.pslverr !== 1'b0) begin
+        fail($sformatf("PREADY %b PSLVERR %b in a reset cycle", apb.pready, apb.pslverr));
+      end
+      if (apb.psel && apb.penable) reset_accesses++;
+    end
+  end
+
   always @(posedge clk) begin
     cycle++;
     if (cycle - last_progress > WATCHDOG_CYCLES) begin
@@ -1573,6 +1586,98 @@ module tb_csr
     if (in_access < 5) fail($sformatf("only %0d resets landed inside a table access", in_access));
   endtask
 
+  // SEQ_BASE written while stopped loads the sequencer, and written while
+  // running it only changes the setting
+  task automatic seq_base_write(logic [31:0] low, logic [31:0] high, logic [3:0] strb,
+                                logic expect_load);
+    int pulses;
+    pulses = load_pulses;
+    write_reg('h020, low, 1'b0, strb);
+    model_write('h020, low, strb);
+    gap();
+    write_reg('h024, high, 1'b0, strb);
+    model_write('h024, high, strb);
+    @(negedge clk);
+    if (load_pulses - pulses != int'(expect_load)) begin
+      fail($sformatf("%0d seq_base_load pulses, expected %0d", load_pulses - pulses, expect_load));
+    end else if (expect_load && load_value !== {shadow['h024], shadow['h020]}) begin
+      fail($sformatf("seq_base %016h at the load pulse", load_value));
+    end
+    expect_reg('h020, shadow['h020]);
+    expect_reg('h024, shadow['h024]);
+    check_outputs();
+  endtask
+
+  task automatic test_seq_base();
+    logic run;
+    model_reset();
+    seq_base_write(32'd1000, 32'd0, 4'hF, 1'b1);
+    set_run(1);
+    seq_base_write(32'd77, 32'd1, 4'hF, 1'b0);
+    set_run(0);
+    seq_base_write(32'd5, 32'd0, 4'hF, 1'b1);
+    seq_base_write(32'hFFFF_FFF8, 32'hFFFF_FFFF, 4'hF, 1'b1);
+
+    // Any order of settings, strobes and RUN, with other settings written
+    // between, which must leave the base alone
+    for (int round = 0; round < 60; round++) begin
+      int other [8] = '{'h00C, 'h014, 'h018, 'h030, 'h034, 'h038, 'h03C, 'h048};
+      int addr;
+      logic [31:0] value;
+      run = $urandom_range(0, 2) == 0;
+      if (run !== shadow['h004][0]) set_run(run);
+      seq_base_write($urandom, $urandom, ($urandom_range(0, 2) == 0) ? 4'($urandom) : 4'hF, !run);
+      addr  = other[$urandom_range(0, 7)];
+      value = $urandom;
+      write_reg(addr, value);
+      model_write(addr, value, 4'hF);
+      gap();
+      check_outputs();
+    end
+    set_run(0);
+  endtask
+
+  // Reset from the cycle in which PREADY would rise, for each kind of
+  // completion: a write without wait state, a refused write, a read and a
+  // write to the counter groups
+  task automatic reset_in_access(logic write, int addr, int waits);
+    apb.psel    = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite  = write;
+    apb.paddr   = APB_ADDR_W'(addr);
+    apb.pwdata  = $urandom;
+    apb.pstrb   = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    apb.penable = 1'b1;
+    repeat (waits) @(negedge clk);
+    rst_n = 1'b0;
+    repeat ($urandom_range(1, 3)) @(negedge clk);
+    apb.psel    = 1'b0;
+    apb.penable = 1'b0;
+    rst_n       = 1'b1;
+    model_reset();
+    last_progress = cycle;
+  endtask
+
+  task automatic test_reset_ready();
+    reset_accesses = 0;
+    for (int round = 0; round < 24; round++) begin
+      case (round % 4)
+        0: reset_in_access(1'b1, 'h014, 0);
+        1: reset_in_access(1'b1, 'h05C, 0);
+        2: reset_in_access(1'b0, regs[$urandom_range(0, regs.size() - 1)].addr, 1);
+        default: reset_in_access(1'b1, port_addr($urandom_range(0, NUM_PORTS - 1), 0), 1);
+      endcase
+      gap();
+
+      // An access in the first cycle after reset finds the reset values
+      expect_reg('h014, 32'd0);
+      expect_reg('h018, 32'hFFFF);
+      check_outputs();
+    end
+    if (reset_accesses < 24) fail($sformatf("only %0d reset cycles inside an access", reset_accesses));
+  endtask
+
   // ==========================================================================
   // Mirror registers
   // ==========================================================================
@@ -1798,6 +1903,8 @@ module tb_csr
       "tables":   test_tables();
       "counters": test_counters();
       "reset":    test_reset();
+      "reset_ready": test_reset_ready();
+      "seq_base": test_seq_base();
       "timing":   test_timing();
       "mirror":   test_mirror();
       default:    fail($sformatf("unknown test %s", test_name));

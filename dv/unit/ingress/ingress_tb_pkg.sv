@@ -344,6 +344,7 @@ package ingress_tb_pkg;
     bit failover_raise = 0;
     bit standby_writes = 0;
     bit require_replay = 0;
+    int replay_resets = 0;
 
     function void read_plusargs();
       burst = $test$plusargs("burst");
@@ -385,6 +386,7 @@ package ingress_tb_pkg;
       void'($value$plusargs("replay_gap=%d", replay_gap_pct));
       void'($value$plusargs("foreign=%d", foreign_pct));
       void'($value$plusargs("replay_inject=%d", replay_inject_permille));
+      void'($value$plusargs("replay_resets=%d", replay_resets));
     endfunction
   endclass
 
@@ -729,6 +731,11 @@ package ingress_tb_pkg;
     longint unsigned        audit_tat_moved;
     session_entry_t         entries_at_start       [256];
 
+    // Resets in the standby replay, the k-th of them k % 24 cycles after
+    // the first record of its round
+    int                     replay_resets_done;
+    longint                 first_record_cycle;
+
     function new(int unsigned port_number, ingress_settings test_settings);
       port = port_number;
       settings = test_settings;
@@ -744,6 +751,8 @@ package ingress_tb_pkg;
       phase = (settings.replay_records != 0) ? PHASE_LOAD : PHASE_PRIMARY;
       last_record_cycle = -10;
       failover_raise_cycle = -1;
+      replay_resets_done = 0;
+      first_record_cycle = -1;
     endfunction
 
     function void fail(string text);
@@ -1264,6 +1273,7 @@ package ingress_tb_pkg;
               mirror_vif.replay_port <= 4'(port + $urandom_range(15, 1));
             end else begin
               record = next_record();
+              if (first_record_cycle < 0) first_record_cycle = cycle;
               mirror_vif.replay_port <= 4'(port);
               mirror_vif.replay <= record;
               replay_queue.push_back(record);
@@ -1280,6 +1290,7 @@ package ingress_tb_pkg;
               end
             end
           end
+          reset_in_replay();
         end
 
         // Read every session back once the last record has landed
@@ -1333,6 +1344,29 @@ package ingress_tb_pkg;
         end
         default: ;
       endcase
+    endtask
+
+    // A reset of one cycle, at the record strobe or up to 23 cycles after
+    // it, drops the records in flight. The port goes back to standby once
+    // its tables are loaded again, and the replay starts over.
+    task automatic reset_in_replay();
+      if (replay_resets_done >= settings.replay_resets || first_record_cycle < 0
+          || cycle != first_record_cycle + replay_resets_done % 24) begin
+        return;
+      end
+      replay_resets_done++;
+      reset_left = 1;
+      tb.rst_n <= 1'b0;
+      table_vif.req <= 1'b0;
+      queue_pool_writes();
+      replay_queue.delete();
+      replay_due.delete();
+      first_record_cycle = -1;
+      records_sent = 0;
+      records_injected = 0;
+      records_keyed = 0;
+      records_inband_kill = 0;
+      phase = PHASE_LOAD;
     endtask
 
     function void start_kill();
@@ -1435,6 +1469,10 @@ package ingress_tb_pkg;
 
     function void finish_replay();
       if (records_sent < longint'(settings.replay_records)) fail("fewer records than asked for");
+      if (replay_resets_done < settings.replay_resets) begin
+        fail($sformatf("%0d resets in the replay, asked for %0d", replay_resets_done,
+                       settings.replay_resets));
+      end
       if (audit_reads != 256) fail($sformatf("%0d sessions read back, expected 256", audit_reads));
       if (settings.require_replay) begin
         if (standby_model.replay_tokens == 0) fail("no token taken by a record");

@@ -48,8 +48,12 @@ module tb_merger;
       .stat  (stat_if)
   );
 
+  // SEQ_BASE load, pulsed by the test while the merger is drained
+  logic             seq_base_load = 1'b0;
+  logic [SEQ_W-1:0] seq_base = '0;
+
   assign cfg_if.run = 1'b1;
-  assign cfg_if.seq_base_load = 1'b0;
+  assign cfg_if.seq_base_load = seq_base_load;
 
   // ==========================================================================
   // Reference, generator and test settings
@@ -73,6 +77,12 @@ module tb_merger;
   int                          taken_rate = 50;
   logic                        records_hold = 1'b0;
   int                          finished_seen;
+
+  // Sequence number steps seen on the order input
+  logic            [SEQ_W-1:0] last_order_seq;
+  logic                        order_seen = 1'b0;
+  int                          wraps_seen = 0;
+  int                          lower_loads = 0;
 
   // Counts since the last reset release
   int                          reports_seen;
@@ -227,14 +237,20 @@ module tb_merger;
     end
   end
 
-  // Mirror out takes records in order at a random rate. A beat may leave
-  // only once its record was taken, and a message finishes in order once
-  // none of its beats is still due.
+  // Sequence order across the wrap from 2^64 - 1 to 0
+  function automatic logic comes_before(logic [SEQ_W-1:0] first, logic [SEQ_W-1:0] second);
+    return signed'(first - second) < 0;
+  endfunction
+
+  // Mirror out takes records in order at a random rate. Its count starts
+  // at the first number of the segment and follows a SEQ_BASE load, as
+  // the mirror's does. A beat may leave only once its record was taken,
+  // and a message finishes in order once none of its beats is still due.
   always @(posedge clk) begin
     exec_report_t report_beat;
     md_update_t   md_beat;
     if (!rst_n) begin
-      taken_seq <= '0;
+      taken_seq <= stimulus.base_seq;
       records.delete();
       finish_due.delete();
     end else begin
@@ -242,16 +258,19 @@ module tb_merger;
         records.push_back(order_if.entry.seq);
         finish_due.push_back(order_if.entry.seq);
       end
-      if (!records_hold && (records.size() != 0) && ($urandom_range(99) < taken_rate)) begin
+      if (seq_base_load) begin
+        taken_seq <= seq_base;
+      end else if (!records_hold && (records.size() != 0) && ($urandom_range(99) < taken_rate)) begin
         taken_seq <= records.pop_front() + 1'b1;
       end
       report_beat = report_if.tdata;
       md_beat     = md_if.tdata;
-      if (gate_on && report_if.tvalid && report_if.tready && (report_beat.global_seq >= taken_seq)) begin
+      if (gate_on && report_if.tvalid && report_if.tready &&
+          !comes_before(report_beat.global_seq, taken_seq)) begin
         errors++;
         $display("MISMATCH report of %0d sent before its record was taken", report_beat.global_seq);
       end
-      if (gate_on && md_if.tvalid && md_if.tready && (md_beat.global_seq >= taken_seq)) begin
+      if (gate_on && md_if.tvalid && md_if.tready && !comes_before(md_beat.global_seq, taken_seq)) begin
         errors++;
         $display("MISMATCH update of %0d sent before its record was taken", md_beat.global_seq);
       end
@@ -265,13 +284,25 @@ module tb_merger;
           void'(finish_due.pop_front());
         end
         if (((reference.reports.size() != 0) &&
-             (reference.reports[0].global_seq <= mirror_if.finished_seq)) ||
+             !comes_before(mirror_if.finished_seq, reference.reports[0].global_seq)) ||
             ((reference.updates.size() != 0) &&
-             (reference.updates[0].global_seq <= mirror_if.finished_seq))) begin
+             !comes_before(mirror_if.finished_seq, reference.updates[0].global_seq))) begin
           errors++;
           $display("MISMATCH finished %0d with a beat still due", mirror_if.finished_seq);
         end
       end
+    end
+  end
+
+  // A wrap is an entry numbered after the one before it but below it
+  always @(posedge clk) begin
+    if (rst_n && order_if.valid && order_if.ready) begin
+      if (order_seen && (order_if.entry.seq < last_order_seq) &&
+          comes_before(last_order_seq, order_if.entry.seq)) begin
+        wraps_seen++;
+      end
+      last_order_seq <= order_if.entry.seq;
+      order_seen     <= 1'b1;
     end
   end
 
@@ -617,6 +648,27 @@ module tb_merger;
     records_hold = 1'b0;
   endtask
 
+  // SEQ_BASE loaded while drained and stopped: lower than the numbers
+  // before it, close to the wrap, or anywhere
+  task automatic load_seq_base(int round);
+    logic [SEQ_W-1:0] base;
+    wait_drained();
+    while (!cfg_if.merger_idle || (records.size() != 0)) @(negedge clk);
+    case (round % 3)
+      0: base = stimulus.next_seq - SEQ_W'($urandom_range(100000, 1));
+      1: base = -SEQ_W'($urandom_range(200, 8));
+      default: base = SEQ_W'({$urandom, $urandom});
+    endcase
+    if (comes_before(base, stimulus.next_seq)) lower_loads++;
+    stimulus.next_seq = base;
+    seq_base          = base;
+    seq_base_load     = 1'b1;
+    @(negedge clk);
+    seq_base_load = 1'b0;
+    seq_base      = SEQ_W'({$urandom, $urandom});
+    repeat ($urandom_range(4)) @(negedge clk);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -628,6 +680,7 @@ module tb_merger;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("MESSAGES=%d", messages)) messages = 2000;
     stimulus.implied = $test$plusargs("IMPLIED");
+    stimulus.wrap = $test$plusargs("WRAP");
     gate_on = $test$plusargs("GATE");
 
     for (int s = 0; s < NUM_SOURCES; s++) begin
@@ -664,6 +717,18 @@ module tb_merger;
         run_random(messages / 4, 20);
         wait_drained();
       end
+      "seq_base": begin
+        for (int round = 0; round < 6; round++) begin
+          run_random(messages / 8, 6);
+          load_seq_base(round);
+        end
+        run_random(messages / 8, 6);
+        wait_drained();
+        if (lower_loads < 2) begin
+          errors++;
+          $display("MISMATCH only %0d SEQ_BASE loads below the numbers before them", lower_loads);
+        end
+      end
       "implied": begin
         stimulus.implied = 1'b1;
         directed_implied_fill();
@@ -681,6 +746,11 @@ module tb_merger;
              implied_reports_seen, implied_trades_seen, tops_seen);
     $display("%0d finished strobes in it, record-taken gate %s", finished_seen,
              gate_on ? "closed" : "open");
+    $display("%0d sequence wraps, %0d lower SEQ_BASE loads", wraps_seen, lower_loads);
+    if ((stimulus.wrap || (test_name == "seq_base")) && (wraps_seen == 0)) begin
+      errors++;
+      $display("MISMATCH no sequence number wrapped");
+    end
     errors += reference.errors;
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -8,6 +8,7 @@ package tb_merger_pkg;
 
   localparam int NUM_LANES = 4;
   localparam int NUM_SOURCES = NUM_LANES + 1;
+  localparam int WRAP_LEAD = 400;
 
   // ==========================================================================
   // Reference of the event to beat mapping
@@ -260,21 +261,28 @@ package tb_merger_pkg;
     event_t                      source_queue  [NUM_SOURCES] [$];
     order_entry_t                order_queue   [          $];
     logic            [SEQ_W-1:0] next_seq;
+    logic            [SEQ_W-1:0] base_seq;
     int                          messages_made;
     merger_reference             reference;
     logic                        implied;
+    logic                        wrap;
 
     function new(merger_reference reference);
       this.reference = reference;
       messages_made  = 0;
       next_seq       = '0;
+      base_seq       = '0;
       implied        = 1'b0;
+      wrap           = 1'b0;
     endfunction
 
+    // With wrap set, every segment starts a few hundred numbers short of
+    // 2^64, so its numbers step from 2^64 - 1 to 0 in mid-traffic
     function void clear();
       for (int s = 0; s < NUM_SOURCES; s++) source_queue[s].delete();
       order_queue.delete();
-      next_seq = SEQ_W'({$urandom, $urandom});
+      next_seq = wrap ? -SEQ_W'($urandom_range(WRAP_LEAD, 8)) : SEQ_W'({$urandom, $urandom});
+      base_seq = next_seq;
     endfunction
 
     // Every field holds random bits, so a field the merger must clear shows
