@@ -1009,6 +1009,12 @@ class hsm_tb_pair_tests extends hsm_tb_pair_base;
       "pair_reset_primary":          pair_reset_primary();
       "pair_link_rate":              pair_link_rate();
       "pair_throughput":             pair_throughput();
+      "pair_seq_wrap_standby", "pair_seq_wrap_random", "pair_detach_hold", "pair_failover_first_digest",
+      "pair_standby_reset_replay": begin
+        hsm_tb_pair_tests_edges edges = new(env, standby, link, back_link, seed);
+        edges.run(name);
+        failures += edges.failures;
+      end
       default:                       super.run(name);
     endcase
   endtask

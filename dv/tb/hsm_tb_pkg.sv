@@ -11,6 +11,7 @@ package hsm_tb_pkg;
   `include "hsm_tb_scoreboard.svh"
   `include "hsm_tb_env.svh"
   `include "hsm_tb_traffic.svh"
+  typedef class hsm_tb_tests_edges;
   `include "hsm_tb_tests.svh"
   `include "hsm_tb_tests_auction.svh"
   `include "hsm_tb_tests_session.svh"
@@ -20,5 +21,6 @@ package hsm_tb_pkg;
   `include "hsm_tb_tests_idle.svh"
   `include "hsm_tb_tests_implied.svh"
   `include "hsm_tb_tests_implied_figures.svh"
+  `include "hsm_tb_tests_edges.svh"
 
 endpackage

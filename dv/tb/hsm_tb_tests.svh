@@ -894,6 +894,11 @@ class hsm_tb_tests;
       "corner_mass_full":        corner_mass_full();
       "corner_mass_refill":      corner_mass_refill();
       "corner_silent_port":      corner_silent_port();
+      "seq_wrap_primary", "seq_wrap_off", "seq_base_writes", "apb_reset_pready", "auction_reset_hold": begin
+        hsm_tb_tests_edges edges = new(env, seed);
+        edges.run(name);
+        failures += edges.failures;
+      end
       default: begin
         $error("unknown test %s", name);
         failures++;
