@@ -323,7 +323,9 @@ holds loads back only while the outputs are backpressured.
 While ``mirror.gate`` is set (MODE PRIMARY), an order FIFO entry starts to
 drain only when its sequence number is below ``mirror.taken_seq``, the
 number of the oldest record that mirror out has not yet taken. No beat of a
-message therefore leaves before its record has left on mirror out.
+message therefore leaves before its record has left on mirror out. "Below"
+is taken in wrap order, on the sign of the 64-bit difference, because the
+sequence number wraps from 2^64 - 1 to 0.
 
 With the gate set, entries pass through two candidate registers, where a
 registered compare checks each against ``taken_seq``. An entry whose record
@@ -362,8 +364,9 @@ following table gives its properties.
    ``a_report_channel_seq``     report channel numbers run 0, 1, 2, ...
    ``a_md_channel_seq``         market-data channel numbers run 0, 1, 2, ...
    ``a_quiet_in_reset``         both ``tvalid`` are low in reset
-   ``a_entry_seq_increasing``   each loaded entry has a larger ``seq`` than the
-                                one before it since reset
+   ``a_entry_seq_increasing``   each loaded entry has a later ``seq`` than the
+                                one before it, since reset or the last
+                                SEQ_BASE load
    ``a_entry_load_when_free``   an entry is loaded only when the previous one is
                                 finished
    ``a_mask_in_range``          no entry names a lane that is not built
@@ -387,9 +390,10 @@ following table gives its properties.
    ``a_md_due``                 the same for market-data beats, the implied bit
                                 set exactly on the trades of ``EVT_IMPLIED``
    ``a_gate_load``              with the gate set, an entry loads only when its
-                                sequence number is below ``taken_seq``
+                                sequence number is below ``taken_seq`` in wrap
+                                order
    ``a_gate_drain``             with the gate set, an event is taken only for a
-                                message below ``taken_seq``
+                                message below ``taken_seq`` in wrap order
    ``a_taken_monotonic``        ``taken_seq`` never falls while the gate is set,
                                 except on a SEQ_BASE load
    ``a_finish_in_order``        each strobe names the oldest finished entry not
@@ -399,9 +403,6 @@ following table gives its properties.
                                 finished entry has been reported
    ``a_finish_single``          no strobe is repeated
    ============================ ===================================================
-
-Note that ``a_entry_seq_increasing`` fails if software loads a lower
-``SEQ_BASE`` without a reset in between.
 
 The checker ``hsm_out_merger_fifo_chk`` is bound into every
 ``hsm_out_merger_fifo``. It holds that the count stays within the depth,

@@ -400,7 +400,7 @@ and checks every LO and HI read against the values of the
 cycle in which the read takes its value and the latch rule. The testbench
 also runs as a one-lane build (``tb_csr_one_lane``) to check that the lanes
 the build does not have read 0. A bound checker (``hsm_csr_chk``) asserts
-PREADY low after a reset cycle, PREADY only in an access phase, a read
+PREADY and PSLVERR low in every reset cycle, PREADY only in an access phase, a read
 answered after exactly one wait state, held table requests, one kill
 request at a time and single-cycle pulses. For the mirror it asserts that
 MODE is never 3, INTERVAL and MIRROR_IDLE stay in range, a primary leaves
