@@ -151,8 +151,7 @@ because both roles count the boundaries in one counter.
 Interval 0 covers the sequence numbers from SEQ_BASE to its last sequence
 number, and interval k + 1 those from the last sequence number of interval
 k plus one to its own. Sequence numbers are ordered modulo 2^64 in these
-ranges and in the merger's record-taken gate, because the numbers in flight
-span far less than 2^63. A standby takes its boundaries from the BOUNDARY
+ranges, because the numbers in flight span far less than 2^63. A standby takes its boundaries from the BOUNDARY
 beats and uses neither INTERVAL nor MIRROR_IDLE, so both engines close each
 interval after the same message. Idle closes depend on timing, so
 boundaries may fall differently from run to run, while reports, market data
