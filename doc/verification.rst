@@ -259,7 +259,12 @@ Test Plan
 Each use case and corner case of the requirements has a test in
 ``dv/tests/tests.list``. The following table gives them with their cover
 points and their status on the integrated design. A failing test stays in
-the list and is tracked as a known issue.
+the list and is tracked as a known issue. Each line of
+``dv/known_issues.txt`` names the test, the runs it concerns (``all``,
+``test`` or ``coverage``) and the failure it excuses, as a pattern that
+every failing line of the test's log must match. Any other failure of a
+listed test, a time-out or a build error fails ``make test``, ``make
+coverage`` and CI.
 
 .. table:: Tests
 
@@ -405,6 +410,18 @@ the list and is tracked as a known issue.
    top_idle_lane_disabled       Invalid buses hold, a lane         idle cycles of every waived bus   pass
                                 disabled by LANE_ENABLE beside     of the disabled lane
                                 three working lanes
+   top_seq_wrap_primary, _l4    PRIMARY with SEQ_BASE 2^64 - 8,    every output across the wrap,     pass
+                                24 resting adds                    NEXT_SEQ, records on mirror out
+   top_seq_wrap_off             OFF with SEQ_BASE 2^64 - 4, then   merger checks across the wrap and pass
+                                a lower SEQ_BASE loaded while      after a lower load
+                                stopped and a second wrap
+   top_seq_base_writes          SEQ_BASE written while running     NEXT_SEQ kept while running,      pass
+                                and loaded again while stopped     loaded while stopped
+   top_apb_reset_pready         PREADY at power-up and in every    PREADY low with ``rst_n`` low,    pass
+                                cycle of resets of 1 to 3 cycles   access after reset
+                                that fall in an access
+   top_auction_reset_hold       Reset after an uncross, tables     no checker fires after the reset  pass
+                                loaded again, traffic
    ============================ ================================== ================================= =================
 
 The port disable and re-enable rule is tested only at unit level
@@ -545,8 +562,10 @@ engine fault. The following table gives the pair tests.
                                    number: LINK_ERROR, standby drains
    pair_failover_sessions          Killed and throttled sessions and late       pass
                                    arrivals before failover
-   pair_failover_quiet, _s2        Failover with the primary's outputs          listed
-                                   backpressured and QUIET set
+   pair_failover_quiet, _s2        Failover with the primary's outputs          pass
+                                   backpressured and QUIET set, the held beats
+                                   leaving the new primary from the next
+                                   channel number
    pair_primary_reset              Primary reset at every phase of an interval  pass
                                    at INTERVAL 2, then failover
    pair_out_backpressure_reset     Mirror-out backpressure, primary reset       pass
@@ -558,6 +577,19 @@ engine fault. The following table gives the pair tests.
                                    lanes, QUIET standby keeping up
    pair_link_rate                  Link beats a cycle at INTERVAL 2 and         listed
                                    MIRROR_IDLE 3 at full rate
+   pair_seq_wrap_standby, _l4      SEQ_BASE 2^64 - 10, 40 records, every        pass
+                                   interval compared equal across the wrap
+   pair_seq_wrap_random            SEQ_BASE 2^64 - 20, 600 random messages at   pass
+                                   INTERVAL 5, no mismatch
+   pair_detach_hold                Detach with random mirror-out ready, bus     pass
+                                   equal to the last transfer while TVALID is
+                                   low
+   pair_failover_first_digest      First digest of a new primary, with          pass
+                                   replayed records and with held beats of an
+                                   earlier interval, against a CRC-64 of the
+                                   checked beats
+   pair_standby_reset_replay       One-cycle standby reset 0 to 23 cycles       pass
+                                   into a replay, then a checked run
    long_pair_random_s1 to s5       200,000 messages, ``make test-long``         not run
    =============================== ============================================ ========
 
@@ -666,8 +698,8 @@ cycle after the first cycle with the (delayed) valid high since reset
 ended, in every cycle with the valid low the data equal the data of the
 cycle before. The comparison is a case equality, so data that stay
 unknown pass. The binds are in ``rtl/top/hsm_hold_bind.sv``, which
-``rtl/hsm_chk.f`` lists, so every top-level test runs them. The unit tests
-do not read that list.
+``rtl/hsm_chk.f`` lists, so every top-level test runs them. Of the unit
+benches only the register bench reads that file.
 
 The following table gives the buses checked in every top-level test.
 
@@ -695,9 +727,15 @@ The following table gives the buses checked in every top-level test.
                                                              which every port shares
    Lane table copy fields         ``cfg_write`` of the lane  ``cfg_local``, ``cfg_instrument``,
                                                              ``cfg_base``
-   Settings with a load strobe    ``seq_base_load``,         ``seq_base``, ``jrn_consumer``,
-                                  ``jrn_consumer_load``,     ``kill_session``
-                                  any ``kill_req``
+   Settings with a load strobe    ``jrn_consumer_load``,     ``jrn_consumer``,
+                                  any ``kill_req``           ``kill_session``
+   Sequence base                  setup cycle of a write to  ``seq_base``, one cycle later
+                                  SEQ_BASE_LO or
+                                  SEQ_BASE_HI
+   Mirror out                     ``mir_out_tvalid`` low     ``tdata`` and ``tuser`` equal to
+                                  after a transfer           the last transfer
+                                  (``a_out_hold`` of the
+                                  mirror checker)
    Counter strobes                ``late``, ``reject``       ``late_port``, ``reject_reason``
    Order store allocation         ``alloc_valid``            ``alloc_entry``
    Port head to sequencer         ``head_valid``             ``head``
@@ -975,7 +1013,8 @@ or one in the data that the list lacks, an unparsed line or a stale
 exclusion. A missed target (a unit or the total under 90%, or a bin not
 hit) is reported as MISSED and fails the target unless
 ``dv/known_issues.txt`` lists ``make coverage`` with the reason. A test that fails under Verilator alone is
-listed in ``dv/known_issues.txt`` with its reason.
+listed in ``dv/known_issues.txt`` for the coverage run only, with its
+reason and the failure it excuses.
 
 Verilator differs from the simulator in two ways that the unit benches
 had to allow for. A variable declared with an initializer in a static block
