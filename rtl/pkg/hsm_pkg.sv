@@ -148,10 +148,23 @@ package hsm_pkg;
   // Sequence order
   // Sequence numbers wrap from 2^64 - 1 to 0, and the numbers in flight
   // span far less than 2^63, so the sign of the difference orders them.
+  // The sign is the top bits with the borrow out of the low bits, and the
+  // borrow is reduced as a tree, because synthesis built a plain compare
+  // as a ripple chain.
   function automatic logic seq_before(logic [SEQ_W-1:0] first, logic [SEQ_W-1:0] second);
-    logic [SEQ_W-1:0] difference;
-    difference = first - second;
-    return difference[SEQ_W-1];
+    logic [SEQ_W-1:0] less;
+    logic [SEQ_W-1:0] equal;
+    for (int bit_index = 0; bit_index < SEQ_W; bit_index++) begin
+      less[bit_index]  = (bit_index < SEQ_W - 1) && !first[bit_index] && second[bit_index];
+      equal[bit_index] = (bit_index == SEQ_W - 1) || (first[bit_index] == second[bit_index]);
+    end
+    for (int span = 1; span < SEQ_W; span = span * 2) begin
+      for (int node = 0; node < SEQ_W; node += 2 * span) begin
+        less[node]  = less[node+span] || (equal[node+span] && less[node]);
+        equal[node] = equal[node+span] && equal[node];
+      end
+    end
+    return first[SEQ_W-1] ^ second[SEQ_W-1] ^ less[0];
   endfunction
 
   // ==========================================================================
