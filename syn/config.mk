@@ -57,9 +57,11 @@ PINS_H_DEFAULT             = M4
 PINS_V_DEFAULT             = M5
 
 # The ingress port holds 16 RAM macros, whose pins face each other across
-# the channels. An 8 um halo and a lower utilization widen those channels.
+# the channels. A 10 um halo and a lower utilization widen those channels.
+# With the hold buffers of its ports an 8 um halo left a short at a macro
+# pin on M4.
 UTILIZATION_ingress        = 35
-HALO_ingress               = 8 8
+HALO_ingress               = 10 10
 
 # The journal buffer holds four of the same macros. At the default halo and
 # utilization the router left M4 violations at their pins.
@@ -111,11 +113,29 @@ export CORE_MARGIN         = 2
 # a floorplan repair would size gates against one unbuffered net.
 export REMOVE_ABC_BUFFERS  = 1
 
-# Hold is repaired against parasitics estimated before routing, and the
-# routed output paths came out up to 23 ps faster than that at BC, so
-# repair aims 50 ps past the port minimum. Where the default buffer limit
+# ----------------------------------------------------------------------------
+# Timing repair margins (ps)
+# ----------------------------------------------------------------------------
+# Repair works on parasitics estimated before routing, and the routed clock
+# trees came out up to 31 ps faster at BC and up to 80 ps faster at WC than
+# that estimate. Output hold at BC lost up to 36 ps after routing, so hold
+# is repaired 50 ps past the port minimum. Where the default buffer limit
 # stops it after the clock tree, hold_repair.tcl repairs again.
-export HOLD_SLACK_MARGIN   = 50
+SETUP_MARGIN_DEFAULT       = 0
+HOLD_MARGIN_DEFAULT        = 50
+
+# The order store pads its input paths for hold and then lost 62 ps of
+# setup at WC when its capture tree came out faster after routing
+SETUP_MARGIN_order_store   = 80
+
+# The trail outputs of the cancel engine leave a carry chain whose short
+# paths need hold padding that the long ones cannot give up at a setup
+# margin of 80. The hold margin is raised instead.
+SETUP_MARGIN_cancel        = 20
+HOLD_MARGIN_cancel         = 100
+
+export SETUP_SLACK_MARGIN  = $(or $(SETUP_MARGIN_$(HSM_LAYOUT)),$(SETUP_MARGIN_DEFAULT))
+export HOLD_SLACK_MARGIN   = $(or $(HOLD_MARGIN_$(HSM_LAYOUT)),$(HOLD_MARGIN_DEFAULT))
 export POST_CTS_TCL        = $(HSM_ROOT)/syn/hold_repair.tcl
 
 # ----------------------------------------------------------------------------
