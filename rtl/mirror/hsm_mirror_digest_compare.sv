@@ -88,7 +88,7 @@ module hsm_mirror_digest_compare
   ) u_received_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (received_valid),
+      .in_valid (received_valid && !dropping),
       .in_ready (received_in_ready),
       .in_data  (received_in),
       .out_valid(received_head_valid),
