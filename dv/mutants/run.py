@@ -142,7 +142,7 @@ def run_mutant(row, tests, settings):
     note = apply(row, copy)
     if note is None:
         return "line gone", f"{row['file']}:{row['line']}"
-    status, detail, seconds = run_tests.run_test(test, copy, copy / "build", settings, build_check=True)
+    status, detail, _seconds, _failures = run_tests.run_test(test, copy, copy / "build", settings, build_check=True)
     if status == "pass" and row["id"] in read_reasons(EQUIVALENT):
         proved, detail = prove_equivalent(row, copy, 4)
         if proved:
