@@ -278,7 +278,7 @@ the fix in the design, and the test or run that covers it.
        standby's pipeline behind the digests it needs.
      - high
      - The own-digest queue holds the primary's boundary-queue depth plus
-       two (6), so the standby's merger never waits on a compare. A write
+       two (10), so the standby's merger never waits on a compare. A write
        out of STANDBY is taken once CTRL.RUN is low and no record is in
        flight, without STATUS.IDLE, and drops the own digests that have no
        partner, counted in CNT_MIR_DROPPED.

@@ -94,9 +94,9 @@ lists them.
 
 The streams follow AXI4-Stream and AXI4 handshake rules. A source holds its
 valid signal and data stable until the transfer. While its valid is low, an
-output keeps the data of its last transfer: ``rpt_tdata`` and ``rpt_tlast``,
-``md_tdata`` and ``md_tlast``, ``mir_out_tdata``, ``mir_out_tuser`` and
-``mir_out_tlast``, and the address and data fields of the journal AW and W
+output keeps the data of its last transfer, after a mirror detach too:
+``rpt_tdata`` and ``rpt_tlast``, ``md_tdata`` and ``md_tlast``,
+``mir_out_tdata``, ``mir_out_tuser`` and ``mir_out_tlast``, and the address and data fields of the journal AW and W
 channels. ``apb_prdata`` keeps the data of the last read
 between reads. Before the first transfer after reset these outputs are
 undefined. An output channel closed by ACTIVITY with a beat waiting shows
@@ -483,9 +483,10 @@ and the level of a price is ``price - base``. The base must be at most
 field. Lane, local index and base may be written only while the engine is
 stopped. The lane and local index of an instrument may change only while it
 has no resting order, and no two configured instruments may share a lane
-and local index. The block checks none of these rules. The phase and
-reference price change in-band by control messages, between two messages in
-sequence order.
+and local index. The block refuses a write of lane, local index or base
+while the engine is not stopped (RUNNING) and checks none of the other
+rules. The phase and reference price change in-band by control messages,
+between two messages in sequence order.
 
 An entry of kind 0 is an outright and an entry of kind 1 a spread. A
 configured spread names its front leg in link 0 and its back leg in link 1.
@@ -1072,7 +1073,7 @@ table gives the map.
    0x000   ID                    RO     0x48530101 [31:16] block code 0x4853, [15:8] major
                                                    version 1, [7:0] minor version 1
    0x004   CTRL                  RW     0          [0] RUN
-   0x008   STATUS                RO     ..         [0] IDLE, RUN low and every unit drained;
+   0x008   STATUS                RO     0x5        [0] IDLE, the engine is stopped;
                                                    [1] JRN_ERROR; [2] JRN_IDLE, the journal
                                                    holds no record
    0x00C   PORT_ENABLE           RW     0          [15:0] one bit a port
@@ -1131,8 +1132,10 @@ table gives the map.
    0x0E0   MIRROR_LAST_COMPARED  RO     0          Number of the last compared interval
    0x100   CNT_RELEASED          RO     0          Messages released (LO, HI at +4)
    0x108   CNT_LATE              RO     0          Late messages
-   0x110   CNT_STALL_JOURNAL     RO     0          Cycles a release waited for the journal
-   0x118   CNT_STALL_ROUTER      RO     0          Cycles a release waited for the router
+   0x110   CNT_STALL_JOURNAL     RO     0          Cycles a release waited with the
+                                                   journal's ready low (below)
+   0x118   CNT_STALL_ROUTER      RO     0          Cycles a release waited with the
+                                                   router's ready low (below)
    0x120   CNT_REPORTS           RO     0          Execution reports sent
    0x128   CNT_REJECTS           RO     0          Reject reports sent
    0x130   CNT_FILLS             RO     0          Fills
@@ -1222,9 +1225,9 @@ The session entry is a 128-bit word. The following table gives its fields.
    ============= ========= ==================================================
 
 The engine
-is stopped when CTRL.RUN is low and the sequencer, the router, the merger
-and every port are idle, which STATUS.IDLE shows. The journal may still be
-writing records then, and JRN_COMMIT shows its progress. Counters lag their
+is stopped when CTRL.RUN is low and the sequencer, the router, the merger,
+every port, the mirror unit and the digest unit are idle, which STATUS.IDLE
+shows. The journal may still be writing records then, and JRN_COMMIT shows its progress. Counters lag their
 events by one cycle.
 
 Instrument table writes
@@ -1360,10 +1363,10 @@ Reset
 
 The engine has one clock domain and one reset. A low ``rst_n`` resets every
 control flop of every unit. While ``rst_n`` is low, every ``in_tready``,
-``rpt_tvalid``, ``md_tvalid``, ``jrn_awvalid``, ``jrn_wvalid`` and
-``apb_pready``, ``mir_out_tvalid`` and ``mir_in_tready`` is low, so no
-port accepts or offers a transfer. After reset the registers hold their
-reset values, every session and instrument is unconfigured, every queue is
+``rpt_tvalid``, ``md_tvalid``, ``jrn_awvalid``, ``jrn_wvalid``,
+``apb_pready``, ``apb_pslverr``, ``mir_out_tvalid`` and ``mir_in_tready``
+is low, so no port accepts or offers a transfer. After reset the registers
+hold their reset values, every session and instrument is unconfigured, every queue is
 empty, both channel sequence numbers and both published counts start from
 0, the journal record index starts from 0 and the next sequence number is
 0. Bursts outstanding on the journal port at reset are forgotten, so the

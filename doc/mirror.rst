@@ -492,15 +492,16 @@ two cycles of the write the following happens.
 The number of records taken on mirror out (``taken_seq``) also steps with
 every record released on a standby, so after a failover to PRIMARY the
 record-taken gate stands at the next sequence number and never waits for a
-message replayed before the failover. A new primary starts a fresh interval
-with its next release. Its record count starts from zero, and its interval
-numbers continue after the last boundary that it took as a standby. Each
-channel keeps its running digest and interval position across the failover,
+message replayed before the failover. The record count of a new primary
+starts from zero at the failover, and its interval numbers continue after
+the last boundary that it took as a standby. Each channel keeps its running digest and interval position across the failover,
 so the first interval covers every beat whose global sequence number lies
 after that boundary, beats of the records replayed since included. A beat
 of an earlier interval that leaves after the failover belongs to that
 earlier interval, which closes without a digest once the merger has
-finished it and counts in none of the mirror counters. A failover to OFF is the usual case, because no standby can attach
+finished it and counts in none of the mirror counters.
+
+A failover to OFF is the usual case, because no standby can attach
 to the new primary without a reset of both engines. A new PRIMARY sends on
 mirror out, so the peer's mirror in must take beats, as an engine in OFF or
 PRIMARY does.

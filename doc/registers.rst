@@ -21,9 +21,9 @@ its address in the setup phase into one select flop for each of the 103
 in the first access cycle and completes in the second, so it takes exactly
 one wait state. The setup phase thus holds only compares of the address
 with constants, and the wait state only the OR of the selected values. A table command (SESS_CMD or INSTR_CMD of 1 or
-2) holds PREADY low until the table has acknowledged. PREADY is low during
-reset. PPROT is ignored. Writes honour PSTRB per byte. Unused bits read as
-zero and ignore writes.
+2) holds PREADY low until the table has acknowledged. PREADY and PSLVERR
+are low in every reset cycle. PPROT is ignored. Writes honour PSTRB per
+byte. Unused bits read as zero and ignore writes.
 
 A transfer completes with PSLVERR and no effect in the following cases:
 
@@ -64,11 +64,10 @@ and the following table gives its fields.
    ======== ============= ======= ==============================================
 
 ID therefore reads 0x48530101 for version 1.1, the release that adds
-implied spread matching. STATUS reads 5 (IDLE and JRN_IDLE) once every
-unit reports idle after reset. NEXT_SEQ, JRN_COMMIT and JRN_STATUS show
-unit status and read 0 after reset because the units reset their own
-values. STATUS.JRN_IDLE is set while the journal holds no record, buffered
-or in flight.
+implied spread matching. STATUS reads 5 (IDLE and JRN_IDLE) after reset,
+because STATUS.JRN_IDLE is set while the journal holds no record, buffered
+or in flight. NEXT_SEQ, JRN_COMMIT and JRN_STATUS show unit status and
+read 0 after reset because the units reset their own values.
 
 3 Settings
 ==========
