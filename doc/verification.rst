@@ -262,9 +262,13 @@ points and their status on the integrated design. A failing test stays in
 the list and is tracked as a known issue. Each line of
 ``dv/known_issues.txt`` names the test, the runs it concerns (``all``,
 ``test`` or ``coverage``) and the failure it excuses, as a pattern that
-every failing line of the test's log must match. Any other failure of a
-listed test, a time-out or a build error fails ``make test``, ``make
-coverage`` and CI.
+every failing line of the test's log must match. The failure is excused
+only when the last failing line is the bench's TEST FAILED verdict. Any
+other failure of a listed test, a run that ends before its verdict, a
+simulator killed by a signal, a time-out or a build error fails ``make
+test``, ``make coverage`` and CI. A test listed twice or a line with an
+unknown run fails every run, and a line that names no test fails every run
+of the whole test list.
 
 .. table:: Tests
 

@@ -11,9 +11,11 @@ timeout=N.  Lines starting with # are comments.
 
 A test passes when the simulator exits 0, its log holds the line TEST PASSED
 and no line matches the failure pattern. A test listed in dv/known_issues.txt
-for this run (--run) is reported as KNOWN when every failing line of its log
-matches the failure that its line names; any other failure fails the run.  The simulator command comes from
-the environment (see tools/tools.mk), so this script names no tool.
+for this run (--run) is reported as KNOWN when its log ends in the bench's
+TEST FAILED verdict and every failing line matches the failure that its line
+names; any other failure, a run cut short or a crash fails the run.  The
+simulator command comes from the environment (see tools/tools.mk), so this
+script names no tool.
 
 With --build-command the tests are grouped by file list and top, each group
 is built once, and its tests start as soon as its own build ends.
@@ -36,6 +38,8 @@ import time
 from pathlib import Path
 
 PASS_LINE = "TEST PASSED"
+FAIL_VERDICT = "TEST FAILED"
+RUNS = ("test", "coverage")
 DEFAULT_TIMEOUT = 300
 BUILD_TIMEOUT = 3600
 
@@ -105,11 +109,12 @@ class Known:
         return self.runs == "all" or run in self.runs.split(",")
 
     def excuses(self, status, failures):
-        return status == "fail" and bool(failures) and all(self.failure.search(f) for f in failures)
+        return (status == "fail" and bool(failures) and FAIL_VERDICT in failures[-1]
+                and all(self.failure.search(f) for f in failures))
 
 
-def parse_known_issues(root, run):
-    """Return the known issues of this run by test name, missed targets, errors."""
+def parse_known_issues(root):
+    """Return the known issues by test name, missed targets, errors."""
     known, targets, errors = {}, {}, []
     path = root / "dv" / "known_issues.txt"
     if not path.exists():
@@ -124,13 +129,18 @@ def parse_known_issues(root, run):
         if len(fields) != 4 or not all(fields):
             errors.append(f"dv/known_issues.txt:{number}: expected name, runs, failure, reason")
             continue
+        if fields[1] != "all" and not set(fields[1].split(",")) <= set(RUNS):
+            errors.append(f"dv/known_issues.txt:{number}: runs must be all or of {', '.join(RUNS)}")
+            continue
+        if fields[0] in known:
+            errors.append(f"dv/known_issues.txt:{number}: {fields[0]} is listed twice")
+            continue
         try:
             entry = Known(*fields[1:])
         except re.error as error:
             errors.append(f"dv/known_issues.txt:{number}: failure pattern: {error}")
             continue
-        if entry.concerns(run):
-            known[fields[0]] = entry
+        known[fields[0]] = entry
     return known, targets, errors
 
 
@@ -271,6 +281,8 @@ def run_test(test, root, build, settings, build_check=False):
     if code is None:
         return "timeout", f"over {test.timeout} s", seconds, []
     ok, detail, failures = judge_log(workdir / "sim.log", settings["fail"])
+    if code < 0 or code >= 128:
+        failures.append(f"simulator ended by signal (exit code {code})")
     if code != 0:
         return "fail", f"exit code {code}" + (f": {detail}" if detail else ""), seconds, failures
     if not ok:
@@ -363,14 +375,15 @@ def main():
         print("no tests registered")
 
     settings = simulator_settings()
-    known, targets, known_errors = parse_known_issues(root, args.run)
+    listed, targets, known_errors = parse_known_issues(root)
+    known = {name: entry for name, entry in listed.items() if entry.concerns(args.run)}
     errors += known_errors
     for error in known_errors:
         print(f"ERROR {error}")
     for name, reason in targets.items():
         print(f"known issue, missed target: {name} ({reason})")
     if not args.tests:
-        for name in sorted(set(known) - set(tests)):
+        for name in sorted(set(listed) - set(tests)):
             print(f"ERROR known issue names no test: {name}")
             errors.append(name)
     results = {}
