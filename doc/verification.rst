@@ -570,8 +570,9 @@ engine fault. The following table gives the pair tests.
                                    backpressured and QUIET set, the held beats
                                    leaving the new primary from the next
                                    channel number
-   pair_primary_reset              Primary reset at every phase of an interval  pass
-                                   at INTERVAL 2, then failover
+   pair_primary_reset, _s2         Primary reset at every phase of an interval  pass
+                                   at INTERVAL 2, then failover, one reset
+                                   with the journal's BVALID high
    pair_out_backpressure_reset     Mirror-out backpressure, primary reset       pass
    pair_link_cut                   Link cut before failover                     pass
    pair_detach_stuck               Detach with mirror in held not ready         pass

@@ -163,6 +163,8 @@ class hsm_tb_dram;
         if (vif.subordinate_cb.awvalid === 1'b1 || vif.subordinate_cb.wvalid === 1'b1)
           $error("journal: awvalid or wvalid high in reset");
         reset();
+        vif.subordinate_cb.bvalid <= 1'b0;
+        vif.subordinate_cb.bresp  <= '0;
         continue;
       end
 
