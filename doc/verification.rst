@@ -533,7 +533,9 @@ the same tables and settings before the first message. The primary is
 checked against the reference model as in every top-level test. At the end
 of a run the environment checks every record on the link against the
 journal and the model's sideband, every boundary, and every digest's CRC
-and beat counts recomputed from the primary's checked outputs. With QUIET
+and beat counts recomputed from the primary's checked outputs whose
+sequence numbers lie in its interval, taken in wrap order, and that the
+digests together hold every output beat. With QUIET
 clear the standby's beats equal the primary's, with QUIET set none leave
 before failover, and the standby's journal and session entries equal the
 primary's. After a failover the model is continued from the mirrored
@@ -584,8 +586,11 @@ engine fault. The following table gives the pair tests.
                                    MIRROR_IDLE 3 at full rate
    pair_seq_wrap_standby, _l4      SEQ_BASE 2^64 - 10, 40 records, every        pass
                                    interval compared equal across the wrap
-   pair_seq_wrap_random            SEQ_BASE 2^64 - 20, 600 random messages at   pass
-                                   INTERVAL 5, no mismatch
+   pair_seq_wrap_random            SEQ_BASE 2^64 - 200, 600 random messages on  pass
+                                   four lanes at INTERVAL 5, outputs held
+                                   across the wrap so that boundaries past it
+                                   meet earlier beats, every digest against
+                                   the checked beats, no mismatch
    pair_detach_hold                Detach with random mirror-out ready, bus     pass
                                    equal to the last transfer while TVALID is
                                    low

@@ -62,10 +62,20 @@ endfunction
 
 // Interval of the link stream as the primary closed it
 typedef struct {
-  longint first_seq;
-  longint last_seq;
-  int     records;
+  logic [63:0] first_seq;
+  logic [63:0] last_seq;
+  int          records;
 } interval_seen_t;
+
+// Sequence numbers wrap from 2^64 - 1 to 0, so their order is the sign of
+// the difference
+function automatic bit seq_earlier(logic [63:0] first, logic [63:0] second);
+  return $signed(first - second) < 0;
+endfunction
+
+function automatic bit seq_within(logic [63:0] seq, logic [63:0] first, logic [63:0] last);
+  return !seq_earlier(seq, first) && !seq_earlier(last, seq);
+endfunction
 
 // ----------------------------------------------------------------------------
 // Pair base: the primary is env as in every top-level test
@@ -252,6 +262,27 @@ class hsm_tb_pair_base extends hsm_tb_tests_implied_figures;
   // ==========================================================================
   // Link stream against the primary's journal and checked outputs
   // ==========================================================================
+  // CRC and count of the beats whose global sequence number lies in the
+  // interval. The merger publishes in sequence order, so they are the next
+  // run of the channel, and a beat that sorts before the interval was missed
+  // by an earlier digest.
+  function void interval_beats(string what, const ref logic [255:0] beats[$], ref int index,
+                               input interval_seen_t seen, output logic [63:0] crc, output int count);
+    crc = '0;
+    count = 0;
+    while (index < beats.size() && !seq_earlier(seen.last_seq, beats[index][127:64])) begin
+      if (seq_within(beats[index][127:64], seen.first_seq, seen.last_seq)) begin
+        crc = crc64_beat(crc, beats[index]);
+        count++;
+      end else begin
+        $error("link: %s beat %0d of sequence number %0d lies before interval %0d to %0d and in no earlier digest",
+               what, index, beats[index][127:64], seen.first_seq, seen.last_seq);
+        failures++;
+      end
+      index++;
+    end
+  endfunction
+
   // with_model: the primary's model ran on the same records, so each record's
   // sideband can be checked against its queued message.
   function void check_link_stream(logic [255:0] records[$], logic [255:0] reports[$], logic [255:0] updates[$],
@@ -264,7 +295,7 @@ class hsm_tb_pair_base extends hsm_tb_tests_implied_figures;
     int update_index = 0;
     int shown = 0;
     int previous_kind = LINK_UNKNOWN;
-    longint seq_base = env.config_.seq_base;
+    logic [63:0] seq_base = env.config_.seq_base;
     intervals_seen.delete();
 
     foreach (link.taken[i]) begin
@@ -307,7 +338,7 @@ class hsm_tb_pair_base extends hsm_tb_tests_implied_figures;
           logic [255:0] rest = beat.data;
           rest[127:64] = '0;
           rest[31:0] = '0;
-          if (int'(digest.interval) != next_boundary || digest.last_seq != 64'(seq_base + record - 1) ||
+          if (int'(digest.interval) != next_boundary || digest.last_seq != seq_base + 64'(record) - 1 ||
               in_interval == 0 || rest != '0 || beat.user[82:2] != '0) begin
             $error("link: boundary %0d after %0d records: interval %0d last_seq %0d, %0d records in it, spare bits %0b",
                    next_boundary, record, digest.interval, digest.last_seq, in_interval, rest != '0 || beat.user[82:2] != '0);
@@ -317,8 +348,8 @@ class hsm_tb_pair_base extends hsm_tb_tests_implied_figures;
             $error("link: boundary %0d of a full interval does not follow its last record", next_boundary);
             failures++;
           end
-          seen.first_seq = seq_base + record - in_interval;
-          seen.last_seq = seq_base + record - 1;
+          seen.first_seq = seq_base + 64'(record - in_interval);
+          seen.last_seq = seq_base + 64'(record) - 1;
           seen.records = in_interval;
           intervals_seen.push_back(seen);
           next_boundary++;
@@ -335,15 +366,9 @@ class hsm_tb_pair_base extends hsm_tb_tests_implied_figures;
             failures++;
           end else begin
             interval_seen_t seen = intervals_seen[next_digest];
-            while (report_index < reports.size() && longint'(reports[report_index][127:64]) <= seen.last_seq) begin
-              report_crc = crc64_beat(report_crc, reports[report_index++]);
-              report_count++;
-            end
-            while (update_index < updates.size() && longint'(updates[update_index][127:64]) <= seen.last_seq) begin
-              update_crc = crc64_beat(update_crc, updates[update_index++]);
-              update_count++;
-            end
-            if (digest.last_seq != 64'(seen.last_seq) || digest.rpt_crc != report_crc || digest.md_crc != update_crc ||
+            interval_beats("report", reports, report_index, seen, report_crc, report_count);
+            interval_beats("market-data", updates, update_index, seen, update_crc, update_count);
+            if (digest.last_seq != seen.last_seq || digest.rpt_crc != report_crc || digest.md_crc != update_crc ||
                 digest.rpt_beats != 16'(report_count) || digest.md_beats != 16'(update_count)) begin
               $error("link: digest %0d last_seq %0d reports %0d crc %016h market data %0d crc %016h, expected %0d, %0d %016h, %0d %016h",
                      next_digest, digest.last_seq, digest.rpt_beats, digest.rpt_crc, digest.md_beats, digest.md_crc,
@@ -365,6 +390,9 @@ class hsm_tb_pair_base extends hsm_tb_tests_implied_figures;
       expect_true(record == records.size(), $sformatf("link carried %0d records, journal holds %0d", record, records.size()));
       expect_true(in_interval == 0, $sformatf("last interval closed (%0d records open)", in_interval));
       expect_true(next_digest == next_boundary, $sformatf("%0d digests for %0d boundaries", next_digest, next_boundary));
+      expect_true(report_index == reports.size() && update_index == updates.size(),
+                  $sformatf("digests cover %0d of %0d reports and %0d of %0d updates", report_index, reports.size(),
+                            update_index, updates.size()));
     end
     $display("link: %0d beats, %0d records, %0d boundaries, %0d digests", link.taken.size(), record, next_boundary,
              next_digest);
@@ -563,7 +591,7 @@ class hsm_tb_pair_base extends hsm_tb_tests_implied_figures;
     bit late[$];
     key_t frontier = '0;
     logic [63:0] frontier_ts = '0;
-    longint gate;
+    logic [63:0] gate;
 
     wait_sent();
     standby.drain();
@@ -595,16 +623,16 @@ class hsm_tb_pair_base extends hsm_tb_tests_implied_figures;
     end
 
     // Nothing published by the old primary lacks a record on the link
-    gate = env.config_.seq_base + link.records_taken;
+    gate = env.config_.seq_base + 64'(link.records_taken);
     foreach (env.report_monitor.beats[i])
-      if (longint'(env.report_monitor.beats[i][127:64]) >= gate) begin
+      if (!seq_earlier(env.report_monitor.beats[i][127:64], gate)) begin
         $error("failover: old primary published a report of %0d, only %0d records taken on mirror out",
                env.report_monitor.beats[i][127:64], link.records_taken);
         failures++;
         break;
       end
     foreach (env.md_monitor.beats[i])
-      if (longint'(env.md_monitor.beats[i][127:64]) >= gate) begin
+      if (!seq_earlier(env.md_monitor.beats[i][127:64], gate)) begin
         $error("failover: old primary published an update of %0d, only %0d records taken on mirror out",
                env.md_monitor.beats[i][127:64], link.records_taken);
         failures++;

@@ -485,7 +485,7 @@ class hsm_tb_pair_tests extends hsm_tb_pair_base;
     mirror_view_t view;
     int flipped = plusarg_int("FLIP_RECORD", 37);
     int target = -1;
-    longint seq;
+    logic [63:0] seq;
     begin_pair(300, 0, 3, 64);
     rough_link();
     link.flip_record = flipped;
@@ -504,8 +504,8 @@ class hsm_tb_pair_tests extends hsm_tb_pair_base;
     env.journal.stream(primary_records);
     standby.journal.stream(standby_records);
     check_link_stream(primary_records, env.report_monitor.beats, env.md_monitor.beats, 1, 1);
-    seq = env.config_.seq_base + flipped;
-    foreach (intervals_seen[k]) if (seq >= intervals_seen[k].first_seq && seq <= intervals_seen[k].last_seq) target = k;
+    seq = env.config_.seq_base + 64'(flipped);
+    foreach (intervals_seen[k]) if (seq_within(seq, intervals_seen[k].first_seq, intervals_seen[k].last_seq)) target = k;
 
     // The standby differs only in that record and the reports of its message
     for (int n = 0; n < primary_records.size() && n < standby_records.size(); n++)
@@ -513,7 +513,7 @@ class hsm_tb_pair_tests extends hsm_tb_pair_base;
                   $sformatf("standby journal record %0d differs exactly where the bit was flipped", n));
     expect_true(standby.report_monitor.beats.size() == env.report_monitor.beats.size(), "same number of reports");
     foreach (env.report_monitor.beats[i])
-      if (i < standby.report_monitor.beats.size() && longint'(env.report_monitor.beats[i][127:64]) != seq)
+      if (i < standby.report_monitor.beats.size() && env.report_monitor.beats[i][127:64] != seq)
         expect_true(standby.report_monitor.beats[i] == env.report_monitor.beats[i],
                     $sformatf("report %0d of another message equal", i));
     read_mirror(standby, view);
@@ -523,8 +523,8 @@ class hsm_tb_pair_tests extends hsm_tb_pair_base;
     expect_true(int'(view.fail_interval) == target, $sformatf("MIRROR_FAIL_INTERVAL %0d, expected %0d",
                                                               view.fail_interval, target));
     if (target >= 0)
-      expect_true(view.fail_first == 64'(intervals_seen[target].first_seq) &&
-                  view.fail_last == 64'(intervals_seen[target].last_seq),
+      expect_true(view.fail_first == intervals_seen[target].first_seq &&
+                  view.fail_last == intervals_seen[target].last_seq,
                   $sformatf("MIRROR_FAIL_FIRST/LAST %0d..%0d, expected %0d..%0d", view.fail_first, view.fail_last,
                             intervals_seen[target].first_seq, intervals_seen[target].last_seq));
     expect_true(view.compared == 64'(intervals_seen.size()), "every interval compared after the mismatch");
@@ -654,9 +654,9 @@ class hsm_tb_pair_tests extends hsm_tb_pair_base;
   // the beats below them and its first beat after failover is the next one.
   function void check_held(string name, string what, logic [255:0] old_beats[$], logic [255:0] new_beats[$],
                            logic [255:0] expected[$]);
-    longint gate = env.config_.seq_base + mirrored_records;
+    logic [63:0] gate = env.config_.seq_base + 64'(mirrored_records);
     int owed = 0;
-    foreach (expected[i]) if (longint'(expected[i][127:64]) < gate) owed++;
+    foreach (expected[i]) if (seq_earlier(expected[i][127:64], gate)) owed++;
     $display("%s: old primary published %0d of the %0d %s of mirrored records, held %0d", name, old_beats.size(),
              owed, what, owed - old_beats.size());
     expect_true(owed > old_beats.size(), $sformatf("%s: %s of mirrored records still held at failover", name, what));

@@ -87,8 +87,8 @@ class hsm_tb_pair_tests_edges extends hsm_tb_pair_tests;
         LINK_BOUNDARY: begin
           interval_seen_t range;
           logic [63:0] expected_last = 64'(env.config_.seq_base) + 64'(mirrored_records + records - back_records_before) - 1;
-          range.first_seq = longint'(ranges.size() == 0 ? first_seq : 64'(ranges[$].last_seq) + 1);
-          range.last_seq = longint'(digest.last_seq);
+          range.first_seq = ranges.size() == 0 ? first_seq : ranges[$].last_seq + 1;
+          range.last_seq = digest.last_seq;
           expect_true(int'(digest.interval) == interval + boundaries && digest.last_seq == expected_last,
                       $sformatf("%s: new primary boundary %0d is interval %0d last %0d, expected interval %0d last %0d",
                                 name, boundaries, digest.interval, digest.last_seq, interval + boundaries,
@@ -106,20 +106,18 @@ class hsm_tb_pair_tests_edges extends hsm_tb_pair_tests;
             failures++;
             continue;
           end
-          foreach (reports[r]) if ($signed(reports[r][127:64] - 64'(ranges[digests].first_seq)) >= 0 &&
-                                   $signed(64'(ranges[digests].last_seq) - reports[r][127:64]) >= 0) begin
+          foreach (reports[r]) if (seq_within(reports[r][127:64], ranges[digests].first_seq, ranges[digests].last_seq)) begin
             report_crc = crc64_beat(report_crc, reports[r]);
             report_count++;
           end
-          foreach (updates[u]) if ($signed(updates[u][127:64] - 64'(ranges[digests].first_seq)) >= 0 &&
-                                   $signed(64'(ranges[digests].last_seq) - updates[u][127:64]) >= 0) begin
+          foreach (updates[u]) if (seq_within(updates[u][127:64], ranges[digests].first_seq, ranges[digests].last_seq)) begin
             update_crc = crc64_beat(update_crc, updates[u]);
             update_count++;
           end
           $display("%s: new primary digest of interval %0d (%0d to %0d): %0d reports crc %016h, %0d updates crc %016h; expected %0d %016h, %0d %016h",
                    name, digest.interval, ranges[digests].first_seq, ranges[digests].last_seq, digest.rpt_beats,
                    digest.rpt_crc, digest.md_beats, digest.md_crc, report_count, report_crc, update_count, update_crc);
-          expect_true(int'(digest.interval) == interval + digests && digest.last_seq == 64'(ranges[digests].last_seq),
+          expect_true(int'(digest.interval) == interval + digests && digest.last_seq == ranges[digests].last_seq,
                       $sformatf("%s: digest %0d names interval %0d last %0d", name, digests, digest.interval,
                                 digest.last_seq));
           expect_true(digest.rpt_beats == 16'(report_count) && digest.rpt_crc == report_crc &&
@@ -162,15 +160,75 @@ class hsm_tb_pair_tests_edges extends hsm_tb_pair_tests;
     expect_true(view.next_seq == 64'd30, $sformatf("standby NEXT_SEQ %0d after 40 records from 2^64 - 10", view.next_seq));
   endtask
 
-  // A longer interval holds the wrap, random traffic
+  // Beats of records before the wrap that left the primary's ports after a
+  // boundary past the wrap had been taken on mirror out
+  function int beats_behind_wrap();
+    longint bounded_at = -1;
+    int count = 0;
+    foreach (link.taken[i]) if (beat_kind(link.taken[i].user) == LINK_BOUNDARY) begin
+      link_digest_t boundary = link.taken[i].data;
+      if (!seq_earlier(boundary.last_seq, '0)) begin
+        bounded_at = link.taken[i].cycle;
+        break;
+      end
+    end
+    if (bounded_at < 0) return 0;
+    foreach (env.report_monitor.beats[i])
+      count += env.report_monitor.cycles[i] > bounded_at && seq_earlier(env.report_monitor.beats[i][127:64], '0);
+    foreach (env.md_monitor.beats[i])
+      count += env.md_monitor.cycles[i] > bounded_at && seq_earlier(env.md_monitor.beats[i][127:64], '0);
+    return count;
+  endfunction
+
+  // Outputs of both engines held not ready from a few records before the
+  // wrap, so the releases run past it while earlier beats wait
+  task hold_outputs_at_wrap(int records, int cycles, int ready);
+    longint start = env.sys.monitor_cb.cycle;
+    while (link.records_taken < records && env.sys.monitor_cb.cycle - start < 1_000_000) @(env.sys.monitor_cb);
+    env.report_monitor.ready_percent = 0;
+    env.md_monitor.ready_percent = 0;
+    standby.report_monitor.ready_percent = 0;
+    standby.md_monitor.ready_percent = 0;
+    env.wait_cycles(cycles);
+    env.report_monitor.ready_percent = ready;
+    env.md_monitor.ready_percent = ready;
+    standby.report_monitor.ready_percent = ready;
+    standby.md_monitor.ready_percent = ready;
+  endtask
+
+  // Random traffic on four lanes with 200 records before the wrap, the
+  // interval at 32 records and the outputs stalled across the wrap, so
+  // boundaries past the wrap reach the digest unit while beats of earlier
+  // records are still to come
   task pair_seq_wrap_random();
     mirror_view_t view;
-    env.config_.seq_base = longint'(64'hFFFF_FFFF_FFFF_FFEC);
+    int behind;
+    env.config_.seq_base = longint'(64'hFFFF_FFFF_FFFF_FF38);
     begin_strips(0, 5, 64);
-    rough_link();
-    pair_stream(plusarg_int("MESSAGES", 600), 1, 0);
+    rough_link(30);
+    fork
+      pair_stream(plusarg_int("MESSAGES", 600), 1, 0);
+      hold_outputs_at_wrap(192, 600, 30);
+    join
+
+    // Every boundary gets its digest. Checked first, because a stalled digest
+    // unit otherwise shows only as messages never released.
+    begin
+      longint start = env.sys.monitor_cb.cycle;
+      while (env.sys.monitor_cb.cycle - start < 200_000 &&
+             !(env.ports_empty() && link.idle() && link.digests_taken == link.boundaries_taken))
+        @(env.sys.monitor_cb);
+      expect_true(link.digests_taken == link.boundaries_taken,
+                  $sformatf("pair_seq_wrap_random: primary sent %0d digests for %0d boundaries and %0d records",
+                            link.digests_taken, link.boundaries_taken, link.records_taken));
+    end
+
     finish_pair("pair_seq_wrap_random");
+    behind = beats_behind_wrap();
     read_mirror(standby, view);
+    $display("pair_seq_wrap_random: %0d intervals, %0d beats before the wrap published after a boundary past it",
+             intervals_seen.size(), behind);
+    expect_true(behind > 0, "a boundary past the wrap was queued while beats before the wrap waited in the merger");
     expect_true(view.status[ST_MISMATCH_RPT] == 0 && view.status[ST_MISMATCH_MD] == 0 && view.compared > 0,
                 $sformatf("no mismatch across the wrap: %s", view_text(view)));
   endtask
