@@ -980,9 +980,8 @@ are not coverage. The pair tests of ``dv/tests/hsm_tb_pair.f`` and
 ``dv/tests/hsm_tb_pair_l4.f`` do not run under Verilator either, because
 each build holds two engines and would double the longest build of the
 step. The mirror units are covered there by their unit benches
-(``tb_mirror`` and ``tb_digest``), which alone gave 92.4% of the lines and
-99.4% of the branches of ``rtl/mirror/`` in a ``make coverage`` run limited
-to their two test lists.
+(``tb_mirror`` and ``tb_digest``), which give 93.0% of the lines and
+99.5% of the branches of ``rtl/mirror/`` (table below).
 ``top_reset_traffic`` runs on the ``hsm_tb.f`` build with Verilator's
 random initial values (``+verilator+rand+reset+2``). These also randomize
 variables of the testbench that have no initializer, whereas the simulator
@@ -1063,13 +1062,14 @@ same flags, and ``order_store_large`` passes under Verilator (seeds 1 to 3,
 built with the options of ``make coverage``) and in the simulator.
 
 The following table gives the figures of the coverage step of one
-``.ci/run`` on a fresh clone of the tree of release 1.1, with an empty home
-folder and the other steps beside it on the eight-core machine. The step
-took 50 minutes, builds included. All 238 tests it ran passed, and
-``order_store_scan`` failed under Verilator as listed. The random lane
-runs took up to 443 s there and have a wall-clock limit of 900 s, and the
-longest runs of the implied unit bench took 528 s (``implied_full_random``)
-and 826 s (``implied_random_long``) and have a limit of 1,800 s. The tests of the top
+``.ci/run`` on a fresh clone of commit 42de1a9, with an empty home folder
+and the other steps beside it on the eight-core machine. The step took 43
+minutes, builds included. All 298 tests it ran passed, and
+``order_store_scan`` and ``ingress_replay_full_rate`` failed under
+Verilator as listed. The random lane runs took up to 401 s there and have
+a wall-clock limit of 900 s, and the longest runs of the implied unit
+bench took 376 s (``implied_full_random``) and 635 s
+(``implied_random_long``) and have a limit of 1,800 s. The tests of the top
 ``tb_lane_full`` are left out, as the other full-size builds are, because
 ``lane_full_random`` (the full-size lane bench, compiled without
 optimization) ran past the 300 s limit of the runner in an earlier run.
@@ -1079,16 +1079,17 @@ optimization) ran past the 300 s limit of the runner in an earlier run.
    =========== =================== ===================
    Unit        Lines               Branches
    =========== =================== ===================
-   csr         252/252 (100%)      112/113 (99.1%)
-   ingress     362/362 (100%)      168/169 (99.4%)
+   csr         273/273 (100%)      125/126 (99.2%)
+   ingress     408/408 (100%)      185/186 (99.5%)
    journal     279/291 (95.9%)     141/148 (95.3%)
-   lane        4065/4074 (99.8%)   1733/1754 (98.8%)
+   lane        4145/4154 (99.8%)   1773/1793 (98.9%)
    lib         89/89 (100%)        69/70 (98.6%)
-   merger      216/216 (100%)      102/102 (100%)
-   router      750/753 (99.6%)     354/357 (99.2%)
-   sequencer   171/171 (100%)      84/85 (98.8%)
+   merger      305/305 (100%)      168/168 (100%)
+   mirror      348/374 (93.0%)     202/203 (99.5%)
+   router      750/753 (99.6%)     355/357 (99.4%)
+   sequencer   183/183 (100%)      91/92 (98.9%)
    top         22/22 (100%)        13/13 (100%)
-   Total       6206/6230 (99.6%)   2776/2811 (98.8%)
+   Total       6802/6852 (99.3%)   3122/3156 (98.9%)
    =========== =================== ===================
 
 The folders ``rtl/if`` and ``rtl/pkg`` hold no coverage points, because
@@ -1098,7 +1099,7 @@ record counters into their high halves. Both reset to zero with no load
 path, and the low half wraps only after 2^32 records, so no test reaches
 them. They stay in the figure as misses. All 177 bins of the 40 planned
 cover points are hit, the cross of ``implied_stp_cg`` and SLOTS of
-``router_refusal_cg`` included. Four exclusions leave 36 lines out.
+``router_refusal_cg`` included. Four exclusions leave 39 lines out.
 
 The report also prints the files of the lane, router, register block and
 merger that implied matching added or changed (``--files``). The following
@@ -1113,7 +1114,7 @@ table gives them from the same run.
    ``hsm_implied_config.sv``           100/100 (100%)      52/52 (100%)
    ``hsm_implied_look.sv``             27/27 (100%)        7/7 (100%)
    ``hsm_implied_sides.sv``            79/79 (100%)        46/46 (100%)
-   ``hsm_implied_tops.sv``             216/216 (100%)      134/135 (99.3%)
+   ``hsm_implied_tops.sv``             278/278 (100%)      162/163 (99.4%)
    ``hsm_sweep.sv``                    357/357 (100%)      126/126 (100%)
    ``hsm_sweep_fok_check.sv``          97/97 (100%)        40/40 (100%)
    ``hsm_sweep_hand_off.sv``           85/85 (100%)        6/6 (100%)
@@ -1121,23 +1122,21 @@ table gives them from the same run.
    ``hsm_sweep_implied_heads.sv``      98/98 (100%)        48/48 (100%)
    ``hsm_sweep_implied_held.sv``       46/46 (100%)        24/24 (100%)
    ``hsm_sweep_implied_port.sv``       186/186 (100%)      36/36 (100%)
-   ``hsm_matcher.sv``                  101/101 (100%)      50/50 (100%)
+   ``hsm_matcher.sv``                  105/105 (100%)      54/54 (100%)
    ``hsm_matcher_aggressor.sv``        109/109 (100%)      29/29 (100%)
-   ``hsm_matcher_command.sv``          303/303 (100%)      136/138 (98.6%)
+   ``hsm_matcher_command.sv``          317/317 (100%)      143/145 (98.6%)
    ``hsm_cancel.sv``                   371/371 (100%)      110/110 (100%)
-   ``hsm_router.sv``                   189/189 (100%)      96/97 (99.0%)
+   ``hsm_router.sv``                   189/189 (100%)      97/97 (100%)
    ``hsm_router_table.sv``             210/210 (100%)      114/114 (100%)
    ``hsm_csr_tables.sv``               97/97 (100%)        46/46 (100%)
-   ``hsm_out_merger.sv``               186/186 (100%)      56/56 (100%)
+   ``hsm_out_merger.sv``               188/188 (100%)      60/60 (100%)
    =================================== =================== ===================
 
 ``hsm_implied_tops.sv`` misses, in every build, the ask side of the
 level that a tops fetch captures from the book look. The matcher command
 stage misses the implied else of two waits, a resting add before the
 store has answered with a slot or with none, and a tops step queued
-behind the one before it. The router misses the case of an issued message
-with neither a direct event nor a lane command left. No line of these
-files is excluded.
+behind the one before it. No line of these files is excluded.
 
 Corner cases
 ------------
