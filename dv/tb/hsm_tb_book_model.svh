@@ -203,14 +203,8 @@ class hsm_tb_book_model;
     end
   endfunction
 
-  // Sequence numbers wrap from 2^64 - 1 to 0, so they are ordered by the
-  // sign of their difference
-  function bit seq_reached(logic [63:0] first_seq, logic [63:0] seq);
-    return $signed(seq - first_seq) >= 0;
-  endfunction
-
   function void apply_due_writes(logic [63:0] seq);
-    while (next_table_write < table_writes.size() && seq_reached(table_writes[next_table_write].first_seq, seq)) begin
+    while (next_table_write < table_writes.size() && !seq_earlier(seq, table_writes[next_table_write].first_seq)) begin
       apply_table_write(table_writes[next_table_write].instrument, table_writes[next_table_write].written);
       next_table_write++;
     end
@@ -1169,7 +1163,7 @@ class hsm_tb_book_model;
 
   function void select_lane_mask(logic [63:0] seq);
     for (int l = 0; l < MAX_LANES; l++) lane_mask[l] = config_.lane_enabled[l];
-    foreach (enable_from[i]) if (seq_reached(enable_from[i], seq)) lane_mask = enable_mask[i];
+    foreach (enable_from[i]) if (!seq_earlier(seq, enable_from[i])) lane_mask = enable_mask[i];
   endfunction
 
   function bit lane_ok(int lane);

@@ -67,16 +67,6 @@ typedef struct {
   int          records;
 } interval_seen_t;
 
-// Sequence numbers wrap from 2^64 - 1 to 0, so their order is the sign of
-// the difference
-function automatic bit seq_earlier(logic [63:0] first, logic [63:0] second);
-  return $signed(first - second) < 0;
-endfunction
-
-function automatic bit seq_within(logic [63:0] seq, logic [63:0] first, logic [63:0] last);
-  return !seq_earlier(seq, first) && !seq_earlier(last, seq);
-endfunction
-
 // ----------------------------------------------------------------------------
 // Pair base: the primary is env as in every top-level test
 // ----------------------------------------------------------------------------

@@ -302,6 +302,19 @@ function automatic key_t make_key(logic [63:0] ts, int port);
 endfunction
 
 // ----------------------------------------------------------------------------
+// Sequence order
+// ----------------------------------------------------------------------------
+// Sequence numbers wrap from 2^64 - 1 to 0, so their order is the sign of
+// the difference
+function automatic bit seq_earlier(logic [63:0] first, logic [63:0] second);
+  return $signed(first - second) < 0;
+endfunction
+
+function automatic bit seq_within(logic [63:0] seq, logic [63:0] first, logic [63:0] last);
+  return !seq_earlier(seq, first) && !seq_earlier(last, seq);
+endfunction
+
+// ----------------------------------------------------------------------------
 // Random source
 // ----------------------------------------------------------------------------
 // A private xorshift generator per stimulus stream, so one stream can be
