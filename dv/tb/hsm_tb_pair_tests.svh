@@ -23,16 +23,21 @@ class hsm_tb_pair_tests extends hsm_tb_pair_base;
     return value;
   endfunction
 
+  // Report and market-data readies of both engines
+  function void outputs_ready(int percent);
+    env.report_monitor.ready_percent = percent;
+    env.md_monitor.ready_percent = percent;
+    standby.report_monitor.ready_percent = percent;
+    standby.md_monitor.ready_percent = percent;
+  endfunction
+
   // Link, outputs and journal with random stalls and delays
   function void rough_link(int ready = 80);
     link.out_ready_percent = 70;
     link.in_valid_percent = 80;
     link.delay_max = 20;
     link.published_delay_max = 50;
-    env.report_monitor.ready_percent = ready;
-    env.md_monitor.ready_percent = ready;
-    standby.report_monitor.ready_percent = ready;
-    standby.md_monitor.ready_percent = ready;
+    outputs_ready(ready);
     env.dram.aw_ready_percent = 80;
     env.dram.w_ready_percent = 85;
     env.dram.b_delay_max = 30;
@@ -46,10 +51,7 @@ class hsm_tb_pair_tests extends hsm_tb_pair_base;
     link.in_valid_percent = 100;
     link.delay_max = 0;
     link.published_delay_max = 0;
-    env.report_monitor.ready_percent = 100;
-    env.md_monitor.ready_percent = 100;
-    standby.report_monitor.ready_percent = 100;
-    standby.md_monitor.ready_percent = 100;
+    outputs_ready(100);
   endfunction
 
   // Strip tables with throttled sessions, spreads trading
@@ -413,10 +415,7 @@ class hsm_tb_pair_tests extends hsm_tb_pair_base;
     // MIRROR_IDLE 3 with the outputs held: closes arrive before the merger
     // is done
     begin_pair(60, 0, 8, 3);
-    env.report_monitor.ready_percent = 20;
-    env.md_monitor.ready_percent = 20;
-    standby.report_monitor.ready_percent = 20;
-    standby.md_monitor.ready_percent = 20;
+    outputs_ready(20);
     for (int i = 0; i < 300; i++) begin
       traffic.random_message();
       if (i % 10 == 9) begin

@@ -185,15 +185,9 @@ class hsm_tb_pair_tests_edges extends hsm_tb_pair_tests;
   task hold_outputs_at_wrap(int records, int cycles, int ready);
     longint start = env.sys.monitor_cb.cycle;
     while (link.records_taken < records && env.sys.monitor_cb.cycle - start < 1_000_000) @(env.sys.monitor_cb);
-    env.report_monitor.ready_percent = 0;
-    env.md_monitor.ready_percent = 0;
-    standby.report_monitor.ready_percent = 0;
-    standby.md_monitor.ready_percent = 0;
+    outputs_ready(0);
     env.wait_cycles(cycles);
-    env.report_monitor.ready_percent = ready;
-    env.md_monitor.ready_percent = ready;
-    standby.report_monitor.ready_percent = ready;
-    standby.md_monitor.ready_percent = ready;
+    outputs_ready(ready);
   endtask
 
   // Random traffic on four lanes with 200 records before the wrap, the
