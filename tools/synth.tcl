@@ -28,6 +28,7 @@ report_checks -path_count 100000 -slack_max 0 -format end > $out_dir/failing.txt
 report_checks -path_count 20 -path_delay min > $out_dir/hold.txt
 report_wns > $out_dir/wns.txt
 report_tns > $out_dir/tns.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
 
 # Worst path of each unit
 # Endpoints inside a unit carry the instance path, so a pattern on the
