@@ -603,6 +603,19 @@ module hsm_implied_tops
     return half_sum ^ (carry_out << 1);
   endfunction
 
+  // Whether two totals sum to a third, without a carry chain. The XOR of
+  // the three gives the carry into each bit, were the sum right, and each
+  // such carry must follow from the bit below.
+  function automatic logic total_sum_equal(logic [TOTAL_W-1:0] first, logic [TOTAL_W-1:0] second,
+                                           logic [TOTAL_W-1:0] sum);
+    logic [TOTAL_W-1:0] carry_in;
+    logic [TOTAL_W-1:0] carry_out;
+
+    carry_in  = first ^ second ^ sum;
+    carry_out = (first & second) | ((first ^ second) & ~sum);
+    return (carry_in == (carry_out << 1));
+  endfunction
+
   logic                                 source_valid   [LANES];
   logic                                 top_valid      [LANES];
   logic                                 top_changed    [LANES] [2];
@@ -613,7 +626,8 @@ module hsm_implied_tops
   logic                                 source_any;
 
   // Each read lane takes one head: the source totals, both sides and both
-  // relations, then the tops and the last published ones
+  // relations, then the tops and whether they differ from the last published
+  // ones
   for (genvar k = 0; k < LANES; k++) begin : g_read_lane
     logic                    source_slot_valid;
     logic [SLOT_INDEX_W-1:0] source_slot;
@@ -663,7 +677,8 @@ module hsm_implied_tops
     // Better price of two relations, quantities summed at equal price. The
     // four sums of the smaller totals are formed beside their compares, to
     // keep the sum out of the compare path.
-    top_value_t top_next[2];
+    top_value_t top_next [2];
+    logic       same_next[2];
 
     for (genvar d = 0; d < 2; d++) begin : g_top
       logic               a_less        [LINKS];
@@ -684,27 +699,62 @@ module hsm_implied_tops
       assign second_better = (d == SIDE_BUY) ? (source_level[1][d] > source_level[0][d]) :
           (source_level[1][d] < source_level[0][d]);
 
+      // Compare with the last published top. Every candidate is compared on
+      // its own and the result takes the select of top_next, so the compare
+      // adds no depth behind the quantity sums.
+      top_value_t last_top;
+      logic       level_same[LINKS];
+      logic       link_same [LINKS];
+      logic       both_same [    2] [2];
+
+      assign last_top = last[source_slot][d];
+
+      for (genvar j = 0; j < LINKS; j++) begin : g_same
+        logic a_same;
+        logic b_same;
+
+        assign level_same[j] = source_level[j][d] == last_top.level;
+        assign a_same        = source_qty_a[j][d] == last_top.quantity;
+        assign b_same        = source_qty_b[j][d] == last_top.quantity;
+        assign link_same[j]  = a_less[j] ? a_same : b_same;
+      end
+
+      assign both_same[0][0] = total_sum_equal(
+          source_qty_b[0][d], source_qty_b[1][d], last_top.quantity
+      );
+      assign both_same[0][1] = total_sum_equal(
+          source_qty_b[0][d], source_qty_a[1][d], last_top.quantity
+      );
+      assign both_same[1][0] = total_sum_equal(
+          source_qty_a[0][d], source_qty_b[1][d], last_top.quantity
+      );
+      assign both_same[1][1] = total_sum_equal(
+          source_qty_a[0][d], source_qty_a[1][d], last_top.quantity
+      );
+
       always_comb begin
-        top_next[d] = '0;
+        top_next[d]  = '0;
+        same_next[d] = last_top == '0;
         if (source_ok[0][d] && source_ok[1][d] && (source_level[0][d] == source_level[1][d])) begin
           top_next[d] = '{
               exists: 1'b1,
               level: source_level[0][d],
               quantity: both_qty[a_less[0]][a_less[1]]
           };
+          same_next[d] = last_top.exists && level_same[0] && both_same[a_less[0]][a_less[1]];
         end else if (source_ok[1][d] && (!source_ok[0][d] || second_better)) begin
-          top_next[d] = '{exists: 1'b1, level: source_level[1][d], quantity: link_qty[1]};
+          top_next[d]  = '{exists: 1'b1, level: source_level[1][d], quantity: link_qty[1]};
+          same_next[d] = last_top.exists && level_same[1] && link_same[1];
         end else if (source_ok[0][d]) begin
-          top_next[d] = '{exists: 1'b1, level: source_level[0][d], quantity: link_qty[0]};
+          top_next[d]  = '{exists: 1'b1, level: source_level[0][d], quantity: link_qty[0]};
+          same_next[d] = last_top.exists && level_same[0] && link_same[0];
         end
       end
     end
 
-    // Tops and the last published ones. A slot is read once a step and the
-    // two lanes read different slots, so the last top read here is never
-    // the one written in the same cycle.
-    top_value_t top_last[2];
-
+    // Tops and their change flags. A slot is read once a step and the two
+    // lanes read different slots, so the last top read here is never the
+    // one written in the same cycle.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         top_valid[k] <= 1'b0;
@@ -714,18 +764,23 @@ module hsm_implied_tops
     end
 
     always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        top_changed[k] <= '{default: 1'b0};
+      end else if (source_slot_valid || top_valid[k]) begin
+        for (int d = 0; d < 2; d++) begin
+          top_changed[k][d] <= source_slot_valid && !same_next[d];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
       if (source_slot_valid) begin
         top_slot[k]       <= source_slot;
         top_instrument[k] <= slot_instrument[source_slot];
         for (int d = 0; d < 2; d++) begin
           top_value[k][d] <= top_next[d];
-          top_last[d]     <= last[source_slot][d];
         end
       end
-    end
-
-    for (genvar d = 0; d < 2; d++) begin : g_changed
-      assign top_changed[k][d] = top_valid[k] && (top_value[k][d] != top_last[d]);
     end
   end
 
@@ -764,14 +819,16 @@ module hsm_implied_tops
   implied_top_t                new_top     [TOPS_READ];
   logic                        new_changed [TOPS_READ];
   implied_top_t                new_list    [TOPS_READ];
+  implied_top_t                column_top  [TOPS_READ];
   logic          [        2:0] new_count;
-  logic          [COUNT_W-1:0] available;
   logic          [COUNT_W-1:0] in_flight;
   logic                        finishing;
+  logic                        enough_two;
+  logic                        exactly_one;
+  logic                        at_most_two;
+  logic                        pop_two;
+  logic                        pop_one;
   logic          [        1:0] pop_count;
-  logic          [        1:0] pop_queue;
-  logic          [        1:0] pop_new;
-  logic          [        2:0] push_count;
   implied_pair_t               pair;
 
   for (genvar k = 0; k < LANES; k++) begin : g_new_lane
@@ -801,50 +858,74 @@ module hsm_implied_tops
     end
   end
 
-  assign available = queue_count + COUNT_W'(new_count);
   assign finishing = (state == T_PICK) && (read_over || !head_valid[0]) && !source_any;
   assign in_flight = COUNT_W'({source_valid[0], 1'b0}) + COUNT_W'({source_valid[1], 1'b0}) +
       COUNT_W'({top_valid[0], 1'b0}) + COUNT_W'({top_valid[1], 1'b0});
   assign queue_room = (queue_count + in_flight) <= COUNT_W'(QUEUE_DEPTH - TOPS_READ);
 
-  always_comb begin
-    pop_count = 2'd0;
-    if (busy && go) begin
-      if (available >= COUNT_W'(2)) begin
-        pop_count = 2'd2;
-      end else if (finishing && (available == COUNT_W'(1))) begin
-        pop_count = 2'd1;
-      end
-    end
-    pop_queue  = (queue_count >= COUNT_W'(pop_count)) ? pop_count : queue_count[1:0];
-    pop_new    = pop_count - pop_queue;
-    push_count = new_count - 3'(pop_new);
+  // Queued and new tops together, decoded from both counts
+  assign enough_two = (queue_count >= COUNT_W'(2)) || (new_count >= 3'd2) ||
+      ((queue_count == COUNT_W'(1)) && (new_count == 3'd1));
+  assign exactly_one = ((queue_count == COUNT_W'(1)) && (new_count == 3'd0)) ||
+      ((queue_count == COUNT_W'(0)) && (new_count == 3'd1));
+  assign at_most_two = ((queue_count == COUNT_W'(0)) && (new_count <= 3'd2)) ||
+      ((queue_count == COUNT_W'(1)) && (new_count <= 3'd1)) ||
+      ((queue_count == COUNT_W'(2)) && (new_count == 3'd0));
+
+  // No top is queued or in flight while the unit is idle, so the pop needs
+  // no busy term
+  assign pop_two = go && enough_two;
+  assign pop_one = go && finishing && exactly_one;
+  assign pop_count = {pop_two, pop_one};
+
+  // Every changed top is written at the tail, also one that leaves at once,
+  // and the head steps over the tops that leave. This keeps go and the pop
+  // off the entry writes. The room check holds queue_count and the tops in
+  // flight within the depth, so these writes never reach an unread entry.
+  for (genvar c = 0; c < TOPS_READ; c++) begin : g_column
+    assign column_top[c] = new_list[2'(c)-queue_tail[1:0]];
   end
 
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < TOPS_READ; i++) begin
-      if (3'(i) < push_count) begin
-        queue[queue_tail+QUEUE_W'(i)] <= new_list[2'(i)+pop_new];
+  for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry
+    logic [QUEUE_W-1:0] offset;
+
+    assign offset = QUEUE_W'(e) - queue_tail;
+
+    always_ff @(posedge clk) begin
+      if ((offset < QUEUE_W'(TOPS_READ)) && (3'(offset) < new_count)) begin
+        queue[e] <= column_top[e%TOPS_READ];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      queue_head  <= '0;
-      queue_tail  <= '0;
+      queue_tail <= '0;
+    end else if (new_count != 3'd0) begin
+      queue_tail <= queue_tail + QUEUE_W'(new_count);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_head <= '0;
+    end else if (tops_emit) begin
+      queue_head <= queue_head + QUEUE_W'(pop_count);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       queue_count <= '0;
-    end else if ((push_count != 3'd0) || (pop_queue != 2'd0)) begin
-      queue_head  <= queue_head + QUEUE_W'(pop_queue);
-      queue_tail  <= queue_tail + QUEUE_W'(push_count);
-      queue_count <= queue_count + COUNT_W'(push_count) - COUNT_W'(pop_queue);
+    end else if ((new_count != 3'd0) || tops_emit) begin
+      queue_count <= queue_count + COUNT_W'(new_count) - COUNT_W'(pop_count);
     end
   end
 
   always_comb begin
     pair       = '0;
     pair.first = (queue_count != '0) ? queue[queue_head] : new_list[0];
-    if (pop_count == 2'd2) begin
+    if (pop_two) begin
       pair.two = 1'b1;
       if (queue_count >= COUNT_W'(2)) begin
         pair.second = queue[queue_head+QUEUE_W'(1)];
@@ -856,7 +937,7 @@ module hsm_implied_tops
     end
   end
 
-  assign tops_emit = pop_count != 2'd0;
+  assign tops_emit = pop_two || pop_one;
   assign tops_evt = implied_top_event(pair, 1'b0);
 
   // ==========================================================================
@@ -918,7 +999,7 @@ module hsm_implied_tops
   // marks at the end, to drop the marks of its own fetches. A step beside
   // the next command clears them at its start, because that command may
   // mark slots again before the end.
-  assign tops_done   = finishing && (available == COUNT_W'(pop_count)) && go;
+  assign tops_done   = finishing && at_most_two && go;
   assign marks_clear = (owned && tops_done) || (starting && !(tops_owns && !quick_start));
 
   always_comb begin
