@@ -842,11 +842,11 @@ side by side. Each lane forms the bid and the ask of its slot together,
 with both relations of an outright combined and their quantities summed at
 equal price, and compares both with the last published tops. A slot marked
 only because its own book changed is not formed again, because its own
-tops do not read its own book. Changed tops leave in the cycle of their
+tops do not read its own book. Changed tops leave in the cycle after their
 compare, two to an ``EVT_IMPLIED_TOP`` event, paired with tops left
 waiting in a 16-entry queue, and only in cycles with ``go``. The last
 event of a step may carry one top. ``tops_done`` pulses with ``go`` in the
-cycle of the last compare once every top has left, which may be the cycle
+cycle after the last compare once every top has left, which may be the cycle
 of the last event.
 
 A quick step needs no request and no marks. The command engine arms it
@@ -1063,6 +1063,12 @@ to any latency.
   adder.
 * The candidate registers load while the candidate is valid or a link is
   active, an enable taken from flops.
+* Each read lane compares every candidate top with the last published one
+  beside the quantity sums, the summed quantity by a test without a carry
+  chain, and registers a change flag, so the tops queue and the event output
+  start from flops. Every changed top is written at the queue tail and the
+  head steps over the tops that leave at once, which keeps ``go`` off the
+  entry writes.
 * The implied price of each link is formed in one carry-save stage and a
   prefix adder (``price_sum``), because inside the lane synthesis built the
   written sum of three operands as a ripple chain of full adders.
