@@ -872,10 +872,8 @@ module hsm_implied_tops
       ((queue_count == COUNT_W'(1)) && (new_count <= 3'd1)) ||
       ((queue_count == COUNT_W'(2)) && (new_count == 3'd0));
 
-  // No top is queued or in flight while the unit is idle, so the pop needs
-  // no busy term
-  assign pop_two = go && enough_two;
-  assign pop_one = go && finishing && exactly_one;
+  assign pop_two = busy && go && enough_two;
+  assign pop_one = busy && go && finishing && exactly_one;
   assign pop_count = {pop_two, pop_one};
 
   // Every changed top is written at the tail, also one that leaves at once,
