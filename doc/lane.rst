@@ -1357,6 +1357,9 @@ without a change to the cycle figures of the lane.
                                       held row in the next cycle
    Row address                        Owner flags and an add lookup flag select it
                                       by AND-OR
+   Row address of an implied clear    The source of a level clear is picked as if
+                                      ``go`` were asserted, so ``go`` and the job
+                                      picks stay off the bitmap row select
    Best-price lookup                  Only the trailing stage's write is
                                       forwarded, from its own flops
    Level data to the record address   The book mux takes the head slot from the

@@ -112,6 +112,7 @@ module hsm_sweep_implied
   logic prep;
   logic jobs_idle;
   logic records_idle;
+  logic records_idle_on_go;
   logic fetching;
   logic ready;
   logic stp_hit;
@@ -128,6 +129,7 @@ module hsm_sweep_implied
   logic [1:0] emptying;
   logic early_clear;
   logic early_clear_source;
+  logic clear_due;
   logic trusted;
   logic cand_ok;
   logic current;
@@ -188,6 +190,11 @@ module hsm_sweep_implied
 
   assign early_clear = fill_step && (emptying != '0);
   assign early_clear_source = !emptying[A];
+
+  // An early clear as it goes out once go is asserted, which steers the row
+  // address without waiting for go. It follows the fill step of S_FILL.
+  assign clear_due = (state == S_FILL) && (record_ok == 2'b11) && !price_due &&
+      records_idle_on_go && !stale && !stp_hit && (emptying != '0);
 
   // Source of the fill report, cancel or emptied level of this step
   assign current = state inside {S_SOURCE_B, S_CANCEL_B, S_EMPTY_B};
@@ -300,11 +307,13 @@ module hsm_sweep_implied
       .early_slot        (rec[early_source].next),
       .early_clear       (early_clear),
       .early_clear_source(early_clear_source),
+      .clear_due         (clear_due),
       .level_issue       (level_issue),
       .record_issue      (record_issue),
       .best_issue        (best_issue),
       .jobs_idle         (jobs_idle),
       .records_idle      (records_idle),
+      .records_idle_on_go(records_idle_on_go),
       .store             (store),
       .ladder            (ladder)
   );

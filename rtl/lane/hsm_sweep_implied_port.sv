@@ -36,11 +36,13 @@ module hsm_sweep_implied_port
     input  logic                 [SLOT_W-1:0] early_slot,
     input  logic                              early_clear,
     input  logic                              early_clear_source,
+    input  logic                              clear_due,
     output logic                 [       1:0] level_issue,
     output logic                 [       1:0] record_issue,
     output logic                 [       1:0] best_issue,
     output logic                              jobs_idle,
     output logic                              records_idle,
+    output logic                              records_idle_on_go,
            hsm_store_if.matcher               store,
            hsm_ladder_if.matcher              ladder
 );
@@ -71,10 +73,13 @@ module hsm_sweep_implied_port
   logic [1:0] issue_early;
   logic [1:0] record_wait;
   logic [7:0] write_jobs;
+  logic [7:0] write_first;
   logic [7:0] write_pick;
+  logic [1:0] free_first;
   logic [3:0] level_jobs;
   logic [3:0] level_pick;
   logic       level_side;
+  logic       row_source;
 
   // ==========================================================================
   // Left-over writes of this cycle
@@ -95,13 +100,15 @@ module hsm_sweep_implied_port
       job_tail[B],
       job_tail[A]
     };
-    write_pick = go ? (write_jobs & (~write_jobs + 1'b1)) : '0;
+    write_first = write_jobs & (~write_jobs + 1'b1);
+    write_pick = go ? write_first : '0;
     {issue_link[B], issue_link[A], issue_head[B], issue_head[A], issue_qty[B], issue_qty[A],
      issue_tail[B], issue_tail[A]} = write_pick;
     issue_free[A] = go && job_free[A];
     issue_free[B] = go && job_free[B] && !job_free[A];
     best_issue[A] = go && job_best[A];
     best_issue[B] = go && job_best[B] && !job_best[A];
+    free_first = {job_free[B] && !job_free[A], job_free[A]};
   end
 
   // A head read sees the writes posted in its own cycle
@@ -111,6 +118,15 @@ module hsm_sweep_implied_port
   assign records_idle = (((job_tail & ~issue_tail) | (job_head & ~issue_head) |
                           (job_link & ~issue_link) | (job_qty & ~issue_qty) |
                           (job_free & ~issue_free) | job_best) == '0);
+
+  // The same with the picks of this cycle issued, as they are under go
+  assign records_idle_on_go = ((write_jobs & ~write_first) == '0) &&
+      ((job_free & ~free_first) == '0) && (job_best == '0);
+
+  // Row of a level clear, picked as if go were asserted. A row read goes out
+  // only under go, and the row address selects the bitmap row in its own
+  // cycle, so go is kept off the select.
+  assign row_source = clear_due ? early_clear_source : !job_clear[A];
 
   assign jobs_idle = ((job_tail | job_head | job_link | job_qty | job_free | job_best | job_level |
                        job_clear) == '0);
@@ -162,9 +178,9 @@ module hsm_sweep_implied_port
     ladder.quad_side        = 1'b0;
     ladder.quad_level       = '{default: '0};
     ladder.row_read         = 1'b0;
-    ladder.row_instr        = source[A].instr;
-    ladder.row_side         = source[A].side;
-    ladder.row_level        = source[A].level;
+    ladder.row_instr        = source[row_source].instr;
+    ladder.row_side         = source[row_source].side;
+    ladder.row_level        = source[row_source].level;
     ladder.bit_write        = 1'b0;
     ladder.bit_value        = 1'b0;
     ladder.bit_instr        = source[A].instr;
@@ -291,9 +307,6 @@ module hsm_sweep_implied_port
       ladder.bit_instr   = source[level_side].instr;
       ladder.bit_side    = source[level_side].side;
       ladder.bit_level   = source[level_side].level;
-      ladder.row_instr   = source[level_side].instr;
-      ladder.row_side    = source[level_side].side;
-      ladder.row_level   = source[level_side].level;
     end
     issue_early[A] = early_clear && !early_clear_source;
     issue_early[B] = early_clear && early_clear_source;
