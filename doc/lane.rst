@@ -1087,7 +1087,15 @@ compares every candidate and every emitted top with a model written from
 the implied price table. Half of the steps without a fetch run without
 ``tops_owns``. In the random tests such a step may take a level write at a
 best level once ``tops_hold`` is low, and its tops must still be those of
-the book at its start while the next step publishes the change. The following table lists the tests.
+the book at its start while the next step publishes the change. Every
+tops event and done pulse outside a step fails the test, and so does a
+done pulse without ``go``. The wide and quick tests draw the instrument
+numbers at random, so the rank order differs from the local and the
+write order, and each checks that its stimulus reached the slot counts and
+the full tops queue it was written for. A step without a fetch that still
+owes more than 20 tops after 40 cycles has passed a full queue, because
+with room in the queue it would have read all 64 slots by then. The
+following table lists the tests.
 
 .. table:: Implied unit tests
 
@@ -1111,6 +1119,20 @@ the book at its start while the next step publishes the change. The following ta
    ``implied_cycles``   Cycles of the tops step for a best change of an
                         outright in two spreads (at most 6) and for a cancel
                         that empties that best (at most 8)
+   ``implied_wide``     A ring of 32 outrights and 32 spreads on all 64
+                        slots, then random strips: steps over 3, 4, 5, 7
+                        and 64 slots from best changes and activity
+                        changes of 1 to every related instrument, with
+                        random ``go``
+   ``implied_wide_go``  The same with ``go`` held low for up to 60 cycles
+                        at a time, so the tops queue fills, also at 256
+                        lane instruments (``implied_full_wide_go``)
+   ``implied_quick_*``  Quick steps armed back to back on the ring, each in
+                        the last slot read of the step before, with full,
+                        random and stretched ``go``. ``implied_quick_hot``
+                        writes one leg of two spreads, ``implied_quick_mixed``
+                        any related instrument, with ``quick_instr``
+                        changing in the cycle of the arm
    ==================== =====================================================
 
 Flow control

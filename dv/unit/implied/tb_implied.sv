@@ -26,6 +26,14 @@ module tb_implied
   // A quick step starts two cycles after the write that arms it
   localparam int QUICK_BUDGET = STEP_BUDGET + 2;
 
+  // Tops queue of the step. Without a fetch every slot of a step is read
+  // and compared within QUEUE_PROOF_CYCLES unless the queue is full, so a
+  // step that still owes more than QUEUE_PROOF_TOPS tops by then has
+  // stalled its slot reads on a full queue.
+  localparam int TOPS_QUEUE = 16;
+  localparam int QUEUE_PROOF_CYCLES = RELATION_SLOTS / 2 + 8;
+  localparam int QUEUE_PROOF_TOPS = TOPS_QUEUE + 4;
+
   logic          clk = 1'b0;
   logic          rst_n = 1'b0;
 
@@ -59,8 +67,17 @@ module tb_implied
 
   // The clock is stepped by the test, so that the combinational outputs can
   // be probed for many instruments between two edges
+  // Tops events and done pulses belong inside a step
+  bit in_step = 1'b0;
+
   task automatic tick();
-    #1 clk = 1'b1;
+    #1;
+    if (rst_n && !in_step && port.tops_emit === 1'b1) begin
+      fail($sformatf("implied top event outside a step: %s",
+                     pair_text(event_implied_pair(port.tops_evt))));
+    end
+    if (rst_n && !in_step && port.tops_done === 1'b1) fail("tops done outside a step");
+    clk = 1'b1;
     #1 clk = 1'b0;
     cycle_now++;
   endtask
@@ -128,6 +145,13 @@ module tb_implied
   int         config_count = 0;
   int         last_step_cycles = 0;
   int         longest_step = 0;
+  int         widest_step = 0;
+  int         last_step_slots = 0;
+  int         odd_steps = 0;
+  int         deepest_backlog = 0;
+  int         go_low_owed = 0;
+  int         queue_full_steps = 0;
+  int         slot_steps[RELATION_SLOTS+1];
 
   function automatic int saturate_offset(longint value);
     if (value > 2047) return 2047;
@@ -279,6 +303,10 @@ module tb_implied
   signature_t before_sig   [INSTRUMENTS] [2];
   bit         before_active[          $];
 
+  // Slots whose tops the next step forms again: every member of a relation
+  // whose activity changed, and the other two members of a changed source
+  bit         formed       [INSTRUMENTS];
+
   function automatic signature_t signature(int instr, bit side);
     signature_t sig;
     sig.valid = model_best[instr][side].valid;
@@ -303,11 +331,15 @@ module tb_implied
       if (r < before_active.size() && before_active[r] != active(relations[r])) begin
         expect_dirty = 1'b1;
         fetch_due = 1'b1;
+        foreach (member[m]) formed[member[m]] = 1'b1;
       end
       if (!active(relations[r])) continue;
       foreach (member[m]) begin
         for (int d = 0; d < 2; d++) begin
-          if (signature(member[m], 1'(d)) != before_sig[member[m]][d]) expect_dirty = 1'b1;
+          if (signature(member[m], 1'(d)) != before_sig[member[m]][d]) begin
+            expect_dirty = 1'b1;
+            foreach (member[o]) if (o != m) formed[member[o]] = 1'b1;
+          end
         end
       end
     end
@@ -752,6 +784,33 @@ module tb_implied
   bit disturb_enable = 1'b0;
   int disturbed_steps = 0;
 
+  // Go patterns: 0 draws go every cycle, 1 holds it low for stretches of up
+  // to go_low_longest cycles between runs of random go
+  int go_mode = 0;
+  int go_low_longest = 60;
+  int go_run = 0;
+  bit go_level = 1'b1;
+
+  function automatic bit next_go(int go_percent);
+    if (go_mode == 0) return $urandom_range(99) < go_percent;
+    if (go_run == 0) begin
+      go_level = !go_level;
+      go_run   = go_level ? $urandom_range(12, 1) : $urandom_range(go_low_longest, 1);
+    end
+    go_run--;
+    return go_level && $urandom_range(99) < go_percent;
+  endfunction
+
+  // Slots formed by the step that starts now, from the model's marks
+  function automatic int take_formed();
+    int count = 0;
+    for (int i = 0; i < INSTRUMENTS; i++) begin
+      if (formed[i] && holds_slot(i)) count++;
+      formed[i] = 1'b0;
+    end
+    return count;
+  endfunction
+
   function automatic bit disturb_pick(output int instr, output bit side);
     int picks[$];
     int pick;
@@ -773,12 +832,16 @@ module tb_implied
     int     index = 0;
     bit     beside;
     bit     disturbed = 1'b0;
+    bit     fetched = fetch_due;
+    bit     past_queue = 1'b0;
+    int     emitted = 0;
     cycle_t c;
     while (!quick && (cycle_now - last_write_at < START_AFTER_WRITE ||
                       cycle_now - last_read_at < START_AFTER_READ)) begin
       drive(no_cycle());
     end
     expected_step();
+    last_step_slots = take_formed();
     if (trace) $display("%0t tops step, dirty %b expected %b", $time, port.dirty, expect_dirty);
     if (trace)
       foreach (expected_tops[t])
@@ -795,9 +858,10 @@ module tb_implied
     beside          = quick || (!port.tops_fetch && $urandom_range(1));
     port.tops_owns  = !beside;
     port.tops_start = !quick;
+    in_step = 1'b1;
     while (!done) begin
       idle_book();
-      port.go = $urandom_range(99) < go_percent;
+      port.go = next_go(go_percent);
       book.best_instr = port.fetch_instr;
       book.best_buy = '{
           valid: model_best[port.fetch_instr][SIDE_BUY].valid,
@@ -815,11 +879,27 @@ module tb_implied
         book.read_level = port.fetch_level;
         fetch_reads++;
         fetch_total++;
+        fetched = 1'b1;
       end
+
+      // Backlog: tops of the step not yet sent
+      if (!port.go && expected_tops.size() > emitted) begin
+        go_low_owed++;
+        if (expected_tops.size() - emitted > deepest_backlog) begin
+          deepest_backlog = expected_tops.size() - emitted;
+        end
+      end
+      if (!fetched && cycles >= QUEUE_PROOF_CYCLES &&
+          expected_tops.size() - emitted > QUEUE_PROOF_TOPS) begin
+        past_queue = 1'b1;
+      end
+
       if (port.tops_emit) begin
         if (!port.go) fail("implied top emitted without go");
         seen_events.push_back(port.tops_evt);
+        emitted += event_implied_pair(port.tops_evt).two ? 2 : 1;
       end
+      if (port.tops_done && !port.go) fail("tops done without go");
       if (beside && port.fetch_read) fail("fetch by a step without the book ports");
       if (!beside && cycles > 0 && (port.tops_hold || port.tops_hold_next)) begin
         fail("owned step holds the book");
@@ -856,11 +936,16 @@ module tb_implied
         done = 1'b1;
       end
     end
+    in_step = 1'b0;
     port.tops_owns = 1'b0;
     port.go = 1'b1;
     tops_steps++;
     last_step_cycles = cycles;
     if (cycles > longest_step) longest_step = cycles;
+    if (last_step_slots > widest_step) widest_step = last_step_slots;
+    slot_steps[last_step_slots]++;
+    if (expected_tops.size() % 2 == 1) odd_steps++;
+    if (past_queue) queue_full_steps++;
 
     // Two tops an event, the last event of the step may hold one
     while (index < expected_tops.size()) begin
@@ -1011,6 +1096,7 @@ module tb_implied
     relations.delete();
     for (int i = 0; i < INSTRUMENTS; i++) begin
       open_of[i] = 1'b0;
+      formed[i]  = 1'b0;
       for (int d = 0; d < 2; d++) begin
         for (int l = 0; l < LEVELS; l++) level_total[i][d][l] = 0;
         model_best[i][d] = '{valid: 1'b0, level: 0};
@@ -1710,6 +1796,384 @@ module tb_implied
   endtask
 
   // ==========================================================================
+  // Wide steps
+  // ==========================================================================
+
+  // Instrument numbers drawn at random, so that neither the local index nor
+  // the order of the relation writes gives the rank
+  task automatic shuffle_instruments();
+    bit taken[int];
+    for (int i = 0; i < INSTRUMENTS; i++) begin
+      int number;
+      do number = $urandom_range(NUM_INSTRUMENTS - 1); while (taken.exists(number));
+      taken[number] = 1'b1;
+      global_of[i] = number;
+    end
+  endtask
+
+  bit spread_book[INSTRUMENTS];
+
+  function automatic int wide_level(int instr, bit side);
+    if (spread_book[instr]) return side ? $urandom_range(40, 10) : $urandom_range(30, 0);
+    return side ? $urandom_range(150, 118) : $urandom_range(132, 100);
+  endfunction
+
+  // Strips of outrights joined by spreads, the longer ones closed to a ring
+  // so that every outright is a leg of two spreads. Ring 1 puts all slots in
+  // one ring of RELATION_SLOTS / 2 outrights.
+  task automatic wide_setup(bit ring);
+    int free[$];
+    int pending[$][3];
+    int used = 0;
+    reset_unit();
+    shuffle_instruments();
+    for (int i = 0; i < INSTRUMENTS; i++) free.push_back(i);
+    free.shuffle();
+
+    // Strip plan
+    while (used < RELATION_SLOTS && free.size() >= 3) begin
+      int left = RELATION_SLOTS - used;
+      int length = ring ? RELATION_SLOTS / 2 : $urandom_range(8, 2);
+      bit closed;
+      int outright[$];
+      if (2 * length - 1 > left) length = (left + 1) / 2;
+      if (length < 2) break;
+      closed = (ring || $urandom_range(1)) && length >= 3 && 2 * length <= left;
+      if (free.size() < 2 * length) break;
+      repeat (length) outright.push_back(free.pop_front());
+      for (int k = 0; k < length - (closed ? 0 : 1); k++) begin
+        pending.push_back('{free.pop_front(), outright[k], outright[(k+1)%length]});
+      end
+      used += closed ? 2 * length : 2 * length - 1;
+    end
+
+    // Books, then the relations in random order
+    for (int i = 0; i < INSTRUMENTS; i++) spread_book[i] = 1'b0;
+    foreach (pending[r]) spread_book[pending[r][0]] = 1'b1;
+    for (int i = 0; i < INSTRUMENTS; i++) begin
+      base_of[i] = spread_book[i] ? longint'($urandom_range(40)) - 20 :
+          1000 + longint'($urandom_range(40));
+      for (int d = 0; d < 2; d++) begin
+        repeat ($urandom_range(3, 1)) preload(i, 1'(d), wide_level(i, 1'(d)), $urandom_range(50, 1));
+      end
+    end
+    pending.shuffle();
+    foreach (pending[r]) write_relation(1'b1, pending[r][0], pending[r][1], pending[r][2]);
+    if (ring && slots_used() != RELATION_SLOTS) fail($sformatf("ring of %0d slots", slots_used()));
+    open_all(1'b1);
+    run_tops(100);
+    settle_and_check();
+  endtask
+
+  // New best or a change of the best total of one side, without a fetch
+  task automatic wide_change(int instr);
+    bit side = 1'($urandom);
+    int level;
+    if (model_best[instr][side].valid && $urandom_range(2) != 0) begin
+      level = model_best[instr][side].level;
+      if ($urandom_range(1) && level_total[instr][side][level] > 1) begin
+        book_change(instr, side, level, -longint'($urandom_range(level_total[instr][side][level] - 1,
+                                                                  1)), $urandom_range(2), 1'b0);
+        return;
+      end
+    end else begin
+      level = wide_level(instr, side);
+    end
+    book_change(instr, side, level, $urandom_range(20, 1), $urandom_range(2), 1'b0);
+  endtask
+
+  // Related instruments in random order
+  function automatic void related_list(output int list[$]);
+    list.delete();
+    for (int i = 0; i < INSTRUMENTS; i++) if (holds_slot(i)) list.push_back(i);
+    list.shuffle();
+  endfunction
+
+  // Steps over 2 to every slot: best changes of 1 to all related
+  // instruments, and activity changes of 1 to all of them
+  task automatic wide_steps(int rounds, int go_percent);
+    int list[$];
+    for (int n = 0; n < rounds; n++) begin
+      int choice = $urandom_range(9);
+      int count;
+      related_list(list);
+      case ($urandom_range(5))
+        0:       count = 1;
+        1:       count = 2;
+        2:       count = 3;
+        3:       count = $urandom_range(8, 4);
+        4:       count = $urandom_range(list.size(), 9);
+        default: count = list.size();
+      endcase
+      if (choice < 7) begin
+        for (int k = 0; k < count; k++) wide_change(list[k]);
+      end else begin
+        for (int k = 0; k < count; k++) set_phase(list[k], 1'b0);
+        run_tops(go_percent);
+        for (int k = 0; k < count; k++) set_phase(list[k], 1'b1);
+      end
+      run_tops(go_percent);
+      if ($urandom_range(3) == 0) settle_and_check();
+    end
+  endtask
+
+  // Steps of 3, 4, 5, 7 and every slot on the ring: activity of one
+  // relation, a best of a leg of two spreads, activity of such a leg and of
+  // two legs of one spread, then a best of every related instrument
+  task automatic wide_directed(int go_percent);
+    int list[$];
+    relation_t r = relations[$urandom_range(relations.size() - 1)];
+    set_phase(r.spread, 1'b0);
+    run_tops(go_percent);
+    set_phase(r.spread, 1'b1);
+    run_tops(go_percent);
+    wide_change(r.front);
+    run_tops(go_percent);
+    set_phase(r.back, 1'b0);
+    run_tops(go_percent);
+    set_phase(r.back, 1'b1);
+    run_tops(go_percent);
+    set_phase(r.front, 1'b0);
+    set_phase(r.back, 1'b0);
+    run_tops(go_percent);
+    set_phase(r.front, 1'b1);
+    set_phase(r.back, 1'b1);
+    run_tops(go_percent);
+    related_list(list);
+    foreach (list[k]) wide_change(list[k]);
+    run_tops(go_percent);
+    settle_and_check();
+  endtask
+
+  // Slot counts that the wide tests must reach
+  task automatic wide_reach(bit queue_full);
+    int sizes[] = '{3, 4, 5, 7, RELATION_SLOTS};
+    foreach (sizes[k]) begin
+      if (slot_steps[sizes[k]] == 0) fail($sformatf("no tops step over %0d slots", sizes[k]));
+    end
+    if (odd_steps == 0) fail("no tops step with an odd count of tops");
+    if (queue_full && queue_full_steps == 0) fail("no tops step went past a full tops queue");
+  endtask
+
+  task automatic wide_test(int rounds, bit stretches);
+    go_mode = 0;
+    wide_setup(1'b1);
+    go_mode = stretches;
+    wide_directed(stretches ? 80 : 100);
+    go_mode = 0;
+    wide_steps(rounds, stretches ? 90 : 100);
+    go_mode = stretches;
+    wide_steps(rounds, stretches ? 70 : 40);
+    go_mode = 0;
+    wide_setup(1'b0);
+    go_mode = stretches;
+    wide_steps(rounds, stretches ? 80 : 60);
+    go_mode = 0;
+    run_tops(100);
+    settle_and_check();
+    wide_reach(stretches);
+  endtask
+
+  // ==========================================================================
+  // Quick steps back to back
+  // ==========================================================================
+
+  // Every message is one write at the best of a related book, armed as a
+  // quick step as soon as tops_hold allows, so a step is armed in the last
+  // slot read of the step before and waits behind it while go is low. The
+  // writes go to hot_instr alone, or to any related instrument when it is
+  // negative, and quick_instr changes in the cycle of the arm.
+  task automatic quick_burst(int messages, int go_percent, int hot_instr);
+    implied_top_t burst_tops [$];
+    int           step_tops  [$];
+    event_t       got        [$];
+    int           got_steps  [$];
+    int           list       [$];
+    int           sent = 0;
+    int           done_count = 0;
+    int           in_this_step = 0;
+    int           behind = 0;
+    int           cycles = 0;
+    bit           armed_last = 1'b0;
+    int           at = 0;
+    int           index = 0;
+
+    related_list(list);
+    in_step = 1'b1;
+    while (sent < messages || done_count < sent) begin
+      bit done_now;
+      idle_book();
+      port.go = next_go(go_percent);
+      book.best_instr = port.fetch_instr;
+      #1;
+      if (port.fetch_read) fail("fetch by a quick step");
+      if (port.tops_emit) begin
+        if (!port.go) fail("implied top emitted without go");
+        got.push_back(port.tops_evt);
+        in_this_step++;
+      end
+      done_now = port.tops_done === 1'b1;
+      if (done_now) begin
+        if (!port.go) fail("tops done without go");
+        if (done_count >= sent) fail("tops done without an armed step");
+        got_steps.push_back(in_this_step);
+        in_this_step = 0;
+        done_count++;
+      end
+
+      // Next message
+      if (sent < messages && !port.tops_hold && !armed_last && $urandom_range(9) != 0) begin
+        int  instr = hot_instr >= 0 ? hot_instr : list[$urandom_range(list.size() - 1)];
+        bit  side = 1'($urandom);
+        int  level;
+        bit  moved;
+        longint delta = $urandom_range(15, 1);
+        snapshot();
+        if (model_best[instr][side].valid && $urandom_range(1)) begin
+          level = model_best[instr][side].level;
+          if ($urandom_range(1) && level_total[instr][side][level] > 1) begin
+            delta = -longint'($urandom_range(level_total[instr][side][level] - 1, 1));
+          end
+        end else if (model_best[instr][side].valid) begin
+          int step = $urandom_range(2, 1);
+          level = model_best[instr][side].level;
+          level = side == SIDE_BUY ? level + step : level - step;
+          if (level < 0 || level >= LEVELS) level = model_best[instr][side].level;
+        end else begin
+          level = wide_level(instr, side);
+        end
+        level_total[instr][side][level] += delta;
+        moved = !model_best[instr][side].valid || model_best[instr][side].level != level;
+        model_best[instr][side] = scan_best(instr, side);
+        if (moved) begin
+          book.best_write       = 1'b1;
+          book.best_write_instr = LOCAL_INSTR_W'(instr);
+          book.best_write_side  = side;
+          book.best_write_value = '{valid: 1'b1, level: LEVEL_W'(level)};
+        end
+        book.write               = 1'b1;
+        book.write_instr         = LOCAL_INSTR_W'(instr);
+        book.write_side          = side;
+        book.write_level         = LEVEL_W'(level);
+        book.write_entry.visible = TOTAL_W'(level_total[instr][side][level]);
+        port.quick_arm           = 1'b1;
+        port.quick_instr         = LOCAL_INSTR_W'(instr);
+        last_write_at            = cycle_now;
+        note_changes();
+        expected_step();
+        last_step_slots = take_formed();
+        if (last_step_slots > widest_step) widest_step = last_step_slots;
+        slot_steps[last_step_slots]++;
+        if (expected_tops.size() % 2 == 1) odd_steps++;
+        if (trace) begin
+          $display("%0t quick arm %0d: %0d/%0d level %0d by %0d, moved %b, %0d tops", $time, sent,
+                   instr, side, level, delta, moved, expected_tops.size());
+        end
+        foreach (expected_tops[t]) burst_tops.push_back(expected_tops[t]);
+        step_tops.push_back(expected_tops.size());
+        if (done_count < sent) behind++;
+        ops_count++;
+        sent++;
+        armed_last = 1'b1;
+      end else begin
+        armed_last = 1'b0;
+      end
+      if (trace) begin
+        $display("%0t burst go %b hold %b/%b arm %b emit %b done %b sent %0d done %0d", $time,
+                 port.go, port.tops_hold, port.tops_hold_next, port.quick_arm, port.tops_emit,
+                 done_now, sent, done_count);
+      end
+
+      finish_cycle(1'b0, 0);
+      cycles++;
+      if (cycles > TOPS_WATCHDOG * 4) begin
+        fail($sformatf("quick steps stopped: %0d of %0d sent, %0d done", sent, messages,
+                       done_count));
+        break;
+      end
+    end
+    in_step = 1'b0;
+    port.go = 1'b1;
+    tops_steps += done_count;
+
+    // Events of each step in order, two tops an event
+    foreach (step_tops[k]) begin
+      int want_events = (step_tops[k] + 1) / 2;
+      int have_events = k < got_steps.size() ? got_steps[k] : 0;
+      if (have_events != want_events) begin
+        fail($sformatf("quick step %0d: %0d implied top events, expected %0d", k, have_events,
+                       want_events));
+      end
+      for (int e = 0; e < want_events; e++) begin
+        implied_pair_t pair;
+        pair       = '0;
+        pair.first = burst_tops[at+2*e];
+        if (2 * e + 1 < step_tops[k]) begin
+          pair.two    = 1'b1;
+          pair.second = burst_tops[at+2*e+1];
+        end
+        if (e >= have_events) begin
+          fail($sformatf("quick step %0d: missing event %0d, %s", k, e, pair_text(pair)));
+        end else if (got[index+e] !== implied_top_event(pair, 1'b0)) begin
+          fail($sformatf("quick step %0d: event %0d is %s, expected %s", k, e,
+                         pair_text(event_implied_pair(got[index+e])), pair_text(pair)));
+        end
+      end
+      at += step_tops[k];
+      index += have_events;
+    end
+    tops_seen += burst_tops.size();
+
+    // No late event, and the marks of every write cleared by its own step
+    expect_dirty = 1'b0;
+    fetch_due = 1'b0;
+    idle_cycles(CAND_LATENCY + 2);
+    if (port.dirty !== 1'b0) fail("dirty after the quick steps");
+    if (quiet !== 1'b1) fail("not quiet after the quick steps");
+    $display("implied quick: %0d quick steps, %0d armed behind a running step", sent, behind);
+    if (behind == 0) fail("no quick step armed behind a running step");
+  endtask
+
+  // An outright of the ring, a leg of two spreads
+  function automatic int ring_outright();
+    int list[$];
+    related_list(list);
+    foreach (list[k]) if (spreads_of(list[k]) == 2) return list[k];
+    return list[0];
+  endfunction
+
+  task automatic quick_test(int messages, bit mixed);
+    int list[$];
+    int hot;
+    wide_setup(1'b1);
+    hot = mixed ? -1 : ring_outright();
+
+    // The engine names the instrument of its command before the arm
+    if (!mixed) port.quick_instr = LOCAL_INSTR_W'(hot);
+    idle_cycles(2);
+    go_mode = 0;
+    quick_burst(messages, 100, hot);
+    quick_burst(messages, 50, hot);
+    go_mode = 1;
+    go_low_longest = 20;
+    quick_burst(messages, 80, hot);
+    go_mode = 0;
+    settle_and_check();
+    if (slot_steps[4] == 0) fail("no quick step over four slots");
+    if (!mixed) return;
+
+    // Strips with some relations inactive
+    wide_setup(1'b0);
+    related_list(list);
+    for (int k = 0; k < 3; k++) set_phase(list[k], 1'b0);
+    run_tops(100);
+    go_mode = 1;
+    quick_burst(messages, 70, -1);
+    go_mode = 0;
+    settle_and_check();
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -1730,6 +2194,10 @@ module tb_implied
       "slots":  directed_slots();
       "cycles": directed_cycles();
       "random": random_stream(count);
+      "wide":   wide_test(count, 1'b0);
+      "wide_go": wide_test(count, 1'b1);
+      "quick_hot": quick_test(count, 1'b0);
+      "quick_mixed": quick_test(count, 1'b1);
       default:  fail($sformatf("unknown test %s", test));
     endcase
 
@@ -1739,6 +2207,10 @@ module tb_implied
     $display("implied %s: %0d tops steps, %0d tops, %0d fetch reads, %0d ties, %0d summed", test,
              tops_steps, tops_seen, fetch_total, tie_seen, sum_seen);
     $display("implied %s: %0d steps with a level write beside them", test, disturbed_steps);
+    $display("implied %s: widest step %0d slots, %0d steps with an odd count of tops", test,
+             widest_step, odd_steps);
+    $display("implied %s: deepest backlog %0d tops, %0d go-low cycles with tops owed, %0d steps %s",
+             test, deepest_backlog, go_low_owed, queue_full_steps, "past a full tops queue");
     if (tops_seen == 0 || cand_seen == 0) fail("nothing checked");
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED: %0d errors", errors);
