@@ -415,8 +415,6 @@ module hsm_implied_tops
   // number among the used slots, and the two lowest ranks left are the
   // heads. The heads are read together in the cycle after their pick, and
   // the next pick leaves them out.
-  localparam int COUNT_SAT_W = 3;
-
   logic [       SLOTS-1:0] rank_hot    [SLOTS];
   logic [SLOT_INDEX_W-1:0] rank_slot   [SLOTS];
   logic [       SLOTS-1:0] marked_rank;
@@ -468,69 +466,23 @@ module hsm_implied_tops
     assign rank_slot[r] = taken ? slot : '1;
   end
 
-  // Idle and step picks are formed side by side, as the fetches are. Each
-  // rank counts the pooled ranks below it, saturated at four, in a prefix
-  // tree. Counts 0 and 1 are the two heads, each a one-hot vector that
-  // selects its slot without an index, and count 4 tells whether more than
-  // two ranks stay for later cycles.
+  // Idle and step picks are formed side by side, as the fetches are, and
+  // the idle/step select follows them, because idle_load is late
   assign rank_pool[POOL_IDLE] = quick_pend ? quick_pool : marked_rank;
   assign rank_pool[POOL_STEP] = remaining;
 
-  function automatic logic [COUNT_SAT_W-1:0] count_sum(logic [COUNT_SAT_W-1:0] first,
-                                                       logic [COUNT_SAT_W-1:0] second);
-    logic [COUNT_SAT_W:0] sum;
-    sum = {1'b0, first} + {1'b0, second};
-    return (sum > (COUNT_SAT_W + 1)'(4)) ? COUNT_SAT_W'(4) : sum[COUNT_SAT_W-1:0];
-  endfunction
-
   for (genvar p = 0; p < 2; p++) begin : g_pick
-    localparam int LEVELS = $clog2(SLOTS);
-
-    logic [COUNT_SAT_W-1:0] below[LEVELS+1][SLOTS]  /*verilator split_var*/;
-    logic [      SLOTS-1:0] rank_head[LANES];
-    logic [      SLOTS-1:0] beyond;
-
-    for (genvar r = 0; r < SLOTS; r++) begin : g_first
-      if (r == 0) begin : g_low
-        assign below[0][r] = '0;
-      end else begin : g_up
-        assign below[0][r] = COUNT_SAT_W'(rank_pool[p][r-1]);
-      end
-    end
-
-    for (genvar l = 0; l < LEVELS; l++) begin : g_level
-      for (genvar r = 0; r < SLOTS; r++) begin : g_node
-        if (r < (1 << l)) begin : g_keep
-          assign below[l+1][r] = below[l][r];
-        end else begin : g_add
-          assign below[l+1][r] = count_sum(below[l][r], below[l][r-(1<<l)]);
-        end
-      end
-    end
-
-    for (genvar r = 0; r < SLOTS; r++) begin : g_class
-      for (genvar k = 0; k < LANES; k++) begin : g_head
-        assign rank_head[k][r] = rank_pool[p][r] && (below[LEVELS][r] == COUNT_SAT_W'(k));
-      end
-      assign pick_rest[p][r] = rank_pool[p][r] && (below[LEVELS][r] >= COUNT_SAT_W'(LANES));
-      assign beyond[r]       = rank_pool[p][r] && (below[LEVELS][r] == COUNT_SAT_W'(4));
-    end
-
-    for (genvar k = 0; k < LANES; k++) begin : g_head_lane
-      assign pick_found[p][k] = rank_head[k] != '0;
-
-      always_comb begin
-        pick_slot[p][k] = '0;
-        for (int r = 0; r < SLOTS; r++) begin
-          if (rank_head[k][r]) begin
-            pick_slot[p][k] = pick_slot[p][k] | rank_slot[r];
-          end
-        end
-      end
-    end
-
-    // At most two ranks stay after the heads
-    assign pick_few[p] = beyond == '0;
+    hsm_implied_pick #(
+        .SLOTS       (SLOTS),
+        .SLOT_INDEX_W(SLOT_INDEX_W)
+    ) u_pick (
+        .pool     (rank_pool[p]),
+        .rank_slot(rank_slot),
+        .found    (pick_found[p]),
+        .slot     (pick_slot[p]),
+        .rest     (pick_rest[p]),
+        .few      (pick_few[p])
+    );
   end
 
   assign piping    = ((state == T_PICK) && !read_over) || (starting && !fetch_valid);

@@ -12,6 +12,7 @@ rtl/lane/hsm_order_store.sv
 rtl/lane/hsm_price_ladder.sv
 rtl/lane/hsm_implied_config.sv
 rtl/lane/hsm_implied_look.sv
+rtl/lane/hsm_implied_pick.sv
 rtl/lane/hsm_implied_tops.sv
 rtl/lane/hsm_implied_sides.sv
 rtl/lane/hsm_implied.sv

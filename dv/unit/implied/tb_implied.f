@@ -6,6 +6,7 @@ rtl/lane/hsm_implied_if.sv
 rtl/lane/hsm_lane_find.sv
 rtl/lane/hsm_implied_config.sv
 rtl/lane/hsm_implied_look.sv
+rtl/lane/hsm_implied_pick.sv
 rtl/lane/hsm_implied_tops.sv
 rtl/lane/hsm_implied_sides.sv
 rtl/lane/hsm_implied.sv
