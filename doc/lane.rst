@@ -836,11 +836,12 @@ unknown side of the marked relations. One best lookup through
 ``fetch_instr`` serves both sides of an instrument, and a side that is not
 empty then reads its level with ``fetch_read``. The step then takes the
 slots of the marked relations two a cycle, lowest instrument number first
-by the rank that each relation write keeps. A prefix count over the ranks
-picks the two lowest in one cycle, and two read lanes select their slots
-side by side. Each lane forms the bid and the ask of its slot together,
-with both relations of an outright combined and their quantities summed at
-equal price, and compares both with the last published tops. A slot marked
+by the rank that each relation write keeps. Prefix flags over the ranks
+(at least one and at least two pooled ranks below) pick the two lowest in
+one cycle, and two read lanes select their slots side by side. Each lane
+forms the bid and the ask of its slot together, with both relations of an
+outright combined and their quantities summed at equal price, and compares
+both with the last published tops. A slot marked
 only because its own book changed is not formed again, because its own
 tops do not read its own book. Changed tops leave in the cycle of their
 compare, two to an ``EVT_IMPLIED_TOP`` event, paired with tops left
