@@ -43,3 +43,32 @@ bind hsm_implied hsm_implied_chk #(
     .slot_instrument(slot_instrument),
     .rank           (rank)
 );
+
+// Slot picks of the tops step, idle pool and step pool
+bind hsm_implied_tops hsm_implied_pick_chk #(
+    .SLOTS       (SLOTS),
+    .SLOT_INDEX_W(SLOT_INDEX_W)
+) u_idle_pick_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .pool     (g_pick[0].u_pick.pool),
+    .rank_slot(g_pick[0].u_pick.rank_slot),
+    .found    (g_pick[0].u_pick.found),
+    .slot     (g_pick[0].u_pick.slot),
+    .rest     (g_pick[0].u_pick.rest),
+    .few      (g_pick[0].u_pick.few)
+);
+
+bind hsm_implied_tops hsm_implied_pick_chk #(
+    .SLOTS       (SLOTS),
+    .SLOT_INDEX_W(SLOT_INDEX_W)
+) u_step_pick_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .pool     (g_pick[1].u_pick.pool),
+    .rank_slot(g_pick[1].u_pick.rank_slot),
+    .found    (g_pick[1].u_pick.found),
+    .slot     (g_pick[1].u_pick.slot),
+    .rest     (g_pick[1].u_pick.rest),
+    .few      (g_pick[1].u_pick.few)
+);
