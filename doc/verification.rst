@@ -2026,6 +2026,86 @@ own order, a second top that loses its quantity and an implied report that
 loses its aggressor flag failed ``a_md_due``, ``a_md_due`` and
 ``a_report_due``.
 
+Slot pick of the implied tops step
+----------------------------------
+
+``hsm_implied_pick`` takes the two lowest set bits of a pool of ranks and
+reads their slots from the rank-to-slot table (Matching Lane, Implied Unit,
+Tops step). ``hsm_implied_tops`` holds two of them, ``g_pick[0]`` on the
+idle pool and ``g_pick[1]`` on the step pool. The pick has no state, so the
+harness ``dv/formal/implied_pick/hsm_implied_pick_formal.sv`` drives the
+pool and the table from free inputs under no assumption, and its immediate
+assertions compare each output with a reference that walks the pool from
+rank 0 upward. The table is not assumed to be a permutation. The following
+table gives the properties and the assertions of ``hsm_implied_pick_chk``,
+bound to both picks, that state them in simulation.
+
+.. table:: Slot pick properties
+
+   ================================================ ================== ==================
+   Property                                         Proof assertion    Checker assertion
+   ================================================ ================== ==================
+   ``found[0]`` exactly when the pool has a bit set ``p_found_first``  ``a_found_first``
+   ``found[1]`` exactly when it has two or more     ``p_found_second`` ``a_found_second``
+   ``slot[0]`` is the table entry of the lowest set ``p_slot_first``   ``a_slot_first``
+   rank, and 0 for an empty pool
+   ``slot[1]`` is the entry of the second lowest,   ``p_slot_second``  ``a_slot_second``
+   and 0 when there is none
+   ``rest`` is the pool with its two lowest set     ``p_rest``         ``a_rest``
+   bits cleared
+   ``few`` exactly when at most four bits are set   ``p_few``          ``a_few``
+   ================================================ ================== ==================
+
+Two scripts run the harness, one at the size of the reduced layouts and one
+at the size of the lane. The following table gives them.
+
+.. table:: Slot pick proofs
+
+   ===================== ===== ============== ========= =========================
+   Proof                 Slots Engine, mode   Depth     Property
+   ===================== ===== ============== ========= =========================
+   ``implied_pick``      8     smtbmc         unbounded All six, at the reduced
+                               bitwuzla,                size
+                               prove, k 1
+   ``implied_pick_full`` 64    smtbmc         unbounded All six, at the lane size
+                               bitwuzla,
+                               prove, k 1
+   ===================== ===== ============== ========= =========================
+
+Because the pick is combinational, the base case at step 0 covers every
+input and the induction step adds nothing. At 64 slots the proof runs on
+bitwuzla. On the first implementation below, yices 2.7.0 returned a
+counterexample (ranks 62 and 63 set) that the netlist does not give when
+the yosys ``eval`` pass evaluates it, and boolector and z3 did not finish
+within 150 s. On the second, yices had not finished after 30 minutes. At
+8 slots all four solvers pass.
+
+The scripts were first run on a separate implementation of the same ports,
+with its heads taken by two's-complement isolation, and on a second one
+with a saturating prefix count. Both passed, within 1 s at 8 slots and in 3 s
+and 9 s at 64 slots. As checks that the proofs can fail, faults were placed in
+copies of the first and run by both scripts and by a testbench of random
+pools on the bound checker, under Verilator and the simulator. The
+following table gives each fault with the assertions that failed. Both
+scripts failed at step 0 on every fault, and in simulation every fault
+failed only the checker assertions named.
+
+.. table:: Faults of the slot pick proofs
+
+   ============================================= ==================== =====================
+   Fault                                         Proof assertion      Checker assertion
+   ============================================= ==================== =====================
+   Heads swapped                                 ``p_slot_first``,    ``a_slot_first``,
+                                                 ``p_slot_second``    ``a_slot_second``
+   First head taken from the highest set bit     ``p_slot_first``     ``a_slot_first``
+   ``rest`` keeps the second head                ``p_rest``           ``a_rest``
+   ``few`` only at three bits or fewer           ``p_few``            ``a_few``
+   ``found[0]`` only with two bits set           ``p_found_first``    ``a_found_first``
+   ``found[1]`` only with three bits set         ``p_found_second``   ``a_found_second``
+   Table read at the next rank                   ``p_slot_first``     ``a_slot_first``,
+                                                                      ``a_slot_second``
+   ============================================= ==================== =====================
+
 Gate-Level Simulation
 =====================
 
