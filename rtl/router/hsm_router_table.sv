@@ -337,11 +337,32 @@ module hsm_router_table
   // Offset of the relation
   // ==========================================================================
 
+  // Difference of two words through a prefix carry network. Synthesis of the
+  // whole engine built a written '-' here as a ripple chain, which missed
+  // the clock before repair.
+  function automatic logic [FULL_W-1:0] prefix_difference(logic [FULL_W-1:0] first,
+                                                          logic [FULL_W-1:0] second);
+    logic [FULL_W-1:0] half_sum;
+    logic [FULL_W-1:0] carry_out;
+    logic [FULL_W-1:0] pass;
+
+    half_sum     = first ^ ~second;
+    carry_out    = first & ~second;
+    carry_out[0] = carry_out[0] | half_sum[0];
+    pass         = half_sum;
+    for (int span = 1; span < FULL_W; span = 2 * span) begin
+      carry_out = carry_out | (pass & (carry_out << span));
+      pass      = pass & (pass << span);
+    end
+    return half_sum ^ {carry_out[FULL_W-2:0], 1'b1};
+  endfunction
+
   // base(front) - base(back) - base(spread), exactly and then saturated, a
   // subtraction a stage
   always_ff @(posedge clk) begin
     if (state == TABLE_CHECK) begin
-      diff_q <= DIFF_W'($signed(front_q.base)) - DIFF_W'($signed(back_q.base));
+      diff_q <= DIFF_W'(prefix_difference(FULL_W'($signed(front_q.base)),
+                                          FULL_W'($signed(back_q.base))));
     end
   end
 
@@ -353,7 +374,7 @@ module hsm_router_table
 
   always_ff @(posedge clk) begin
     if (state == TABLE_ENTRY) begin
-      full_q <= FULL_W'(diff_q) - FULL_W'($signed(spread_base_q));
+      full_q <= prefix_difference(FULL_W'(diff_q), FULL_W'($signed(spread_base_q)));
     end
   end
 
