@@ -855,7 +855,10 @@ with ``quick_arm`` in the cycle of the last book write of its message and
 names the instrument of that write on ``quick_instr``. The unit lists the
 slots of the relations of that instrument from the relation copy two
 cycles ahead, which are the only slots whose tops the write can change,
-and keeps the list at the arm. The step starts two cycles after the arm,
+and keeps the list at the arm. The list is formed from ``quick_instr`` as
+it stands two cycles before the arm, so the engine must name the
+instrument from that cycle on. The command engine does, because it holds
+the instrument of the command while the command runs. The step starts two cycles after the arm,
 when the copies hold the write, or in the cycle after the done cycle of
 the step before, and then runs as a step beside the next command over the
 listed slots. It fetches nothing, because such a message never leaves a
