@@ -2073,22 +2073,21 @@ at the size of the lane. The following table gives them.
    ===================== ===== ============== ========= =========================
 
 Because the pick is combinational, the base case at step 0 covers every
-input and the induction step adds nothing. At 64 slots the proof runs on
-bitwuzla. On the first implementation below, yices 2.7.0 returned a
-counterexample (ranks 62 and 63 set) that the netlist does not give when
-the yosys ``eval`` pass evaluates it, and boolector and z3 did not finish
-within 150 s. On the second, yices had not finished after 30 minutes. At
-8 slots all four solvers pass.
+input and the induction step adds nothing. The 64-slot proof runs on
+bitwuzla, because yices 2.7.0 returned a counterexample there that the
+netlist does not give, and boolector and z3 did not finish within 150 s. At
+8 slots all four solvers pass. ``make formal P='implied_pick*'`` proves
+both on ``hsm_implied_pick``, in 1 s and 6 s.
 
-The scripts were first run on a separate implementation of the same ports,
-with its heads taken by two's-complement isolation, and on a second one
-with a saturating prefix count. Both passed, within 1 s at 8 slots and in 3 s
-and 9 s at 64 slots. As checks that the proofs can fail, faults were placed in
-copies of the first and run by both scripts and by a testbench of random
-pools on the bound checker, under Verilator and the simulator. The
-following table gives each fault with the assertions that failed. Both
+The faults of the following table are deliberate test faults, placed in
+copies of an independent implementation of the same ports (heads by
+two's-complement isolation) and run by both scripts and by a testbench of
+random pools on the bound checker, under Verilator and the simulator. Both
 scripts failed at step 0 on every fault, and in simulation every fault
-failed only the checker assertions named.
+failed only the checker assertions named. Two more were placed in copies of
+``hsm_implied_pick`` itself and run by the 64-slot script: a second head
+that keeps the first one failed ``p_slot_second``, and ``few`` at three
+bits or fewer failed ``p_few``.
 
 .. table:: Faults of the slot pick proofs
 
