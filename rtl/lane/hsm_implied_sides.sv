@@ -94,22 +94,19 @@ module hsm_implied_sides
     assign own_read  = slot_used[s] && read_pending && (read_pending_instr == slot_local[s]);
 
     for (genvar d = 0; d < 2; d++) begin : g_side
-      logic                best_hit;
-      logic                write_new;
-      logic                read_new;
-      logic                write_held;
-      logic                read_held;
-      logic                write_hit;
-      logic                read_hit;
-      logic                same_best;
-      logic                best_known_next;
-      logic                total_known_next;
-      logic  [TOTAL_W-1:0] total_new;
-      logic  [TOTAL_W-1:0] total_held;
-      logic                changed_new;
-      logic                changed_held;
-      logic                best_moved;
-      logic                total_changed;
+      logic               best_hit;
+      logic               write_new;
+      logic               read_new;
+      logic               write_held;
+      logic               read_held;
+      logic               write_hit;
+      logic               read_hit;
+      logic               same_best;
+      logic               best_known_next;
+      logic               total_known_next;
+      logic [TOTAL_W-1:0] total_next;
+      logic               best_moved;
+      logic               total_changed;
 
       assign best_hit = slot_used[s] && best_bus_hit[s][d];
       assign same_best = best_known[s][d] && (best[s][d].valid == best_bus_value.valid) &&
@@ -125,39 +122,43 @@ module hsm_implied_sides
       assign write_hit = best_hit ? write_new : write_held;
       assign read_hit = best_hit ? read_new : read_held;
 
-      // Totals after a best write and without one. The late best_hit picks
-      // one as the last select, and the 32-bit compares only feed the change
-      // flag.
+      // Compare the held total with each candidate first, then let the late
+      // hit flags pick one result. Selecting the value ahead of the compare
+      // put the hit flags on a 64-load net in front of the compare tree.
+      logic write_differs;
+      logic read_differs;
+      logic zero_differs;
+      logic clear_hit;
+
+      assign write_differs = book_write_visible != total[s][d];
+      assign read_differs  = book_read_visible != total[s][d];
+      assign zero_differs  = total[s][d] != '0;
+      assign clear_hit     = best_hit && !best_bus_value.valid;
+
       always_comb begin
-        if (write_new) begin
-          total_new   = book_write_visible;
-          changed_new = book_write_visible != total[s][d];
-        end else if (read_new) begin
-          total_new   = book_read_visible;
-          changed_new = book_read_visible != total[s][d];
-        end else if (!best_bus_value.valid) begin
-          total_new   = '0;
-          changed_new = total[s][d] != '0;
+        if (write_hit) begin
+          total_changed = write_differs;
+        end else if (read_hit) begin
+          total_changed = read_differs;
+        end else if (clear_hit) begin
+          total_changed = zero_differs;
         end else begin
-          total_new   = total[s][d];
-          changed_new = 1'b0;
+          total_changed = 1'b0;
         end
       end
 
+      // Next total, loaded only when it can differ from the held one
       always_comb begin
-        if (write_held) begin
-          total_held   = book_write_visible;
-          changed_held = book_write_visible != total[s][d];
-        end else if (read_held) begin
-          total_held   = book_read_visible;
-          changed_held = book_read_visible != total[s][d];
+        if (slot_init[s]) begin
+          total_next = '0;
+        end else if (write_hit) begin
+          total_next = book_write_visible;
+        end else if (read_hit) begin
+          total_next = book_read_visible;
         end else begin
-          total_held   = total[s][d];
-          changed_held = 1'b0;
+          total_next = '0;
         end
       end
-
-      assign total_changed = best_hit ? changed_new : changed_held;
 
       always_comb begin
         total_known_next = total_known[s][d];
@@ -180,7 +181,7 @@ module hsm_implied_sides
 
       assign side_changed[d] = best_moved || total_changed;
 
-      // Best and total load on every hit, also with their own value
+      // Best loads on every hit, total on a write, read or clear
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           best[s][d] <= '0;
@@ -192,8 +193,8 @@ module hsm_implied_sides
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           total[s][d] <= '0;
-        end else if (slot_init[s] || best_hit || write_held || read_held) begin
-          total[s][d] <= slot_init[s] ? '0 : best_hit ? total_new : total_held;
+        end else if (slot_init[s] || write_hit || read_hit || clear_hit) begin
+          total[s][d] <= total_next;
         end
       end
 
@@ -219,22 +220,32 @@ module hsm_implied_sides
         own_change[s] <= own_changed;
       end
     end
+
     assign own_best_hit[s]  = own_best;
     assign own_write_hit[s] = own_write;
 
-    // The flags load while one is set or the slot changed, because with
-    // neither all three stay low
+    // The port flags are the hits of the last cycle masked by own_change, so
+    // the late own_changed feeds one flop per slot and no flag enable.
+    logic own_best_last;
+    logic own_write_last;
+    logic own_read_last;
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        best_changed[s]  <= 1'b0;
-        write_changed[s] <= 1'b0;
-        read_changed[s]  <= 1'b0;
-      end else if (own_changed || best_changed[s] || write_changed[s] || read_changed[s]) begin
-        best_changed[s]  <= own_best && own_changed;
-        write_changed[s] <= own_write && own_changed;
-        read_changed[s]  <= own_read && own_changed;
+        own_best_last  <= 1'b0;
+        own_write_last <= 1'b0;
+        own_read_last  <= 1'b0;
+      end else if (own_best || own_write || own_read || own_best_last || own_write_last ||
+                   own_read_last) begin
+        own_best_last  <= own_best;
+        own_write_last <= own_write;
+        own_read_last  <= own_read;
       end
     end
+
+    assign best_changed[s]  = own_best_last && own_change[s];
+    assign write_changed[s] = own_write_last && own_change[s];
+    assign read_changed[s]  = own_read_last && own_change[s];
   end
 
 endmodule
