@@ -1020,27 +1020,21 @@ The following table gives its figures for one instance.
    =========================== ==============================================
    Figure                      Value
    =========================== ==============================================
-   Cells                       313,254
-   Flops                       38,820
-   Slack before repair         −271 ps on 101 endpoints (total −9,273 ps),
-                               from the ``tops_start`` port through the
-                               idle pick select, a net of 75 loads, into
-                               ``fetch_level`` and the pick registers
-   Slack of the layout         +35 ps, from ``look_instr`` to ``look_level``
-   estimate
+   Cells                       307,031
+   Flops                       38,660
+   Slack before repair         −86 ps on 112 endpoints, from the
+                               ``tops_start`` port through the idle fetch
+                               select into ``fetch_level``
+   Slack of the layout         +18 ps, from ``cand_match`` to the
+   estimate                    ``cand_source`` port
    =========================== ==============================================
 
-The second read lane, the prefix count of the pick and the quick step
-added 43,376 cells and 1,064 flops to one read lane. The layout estimate
-meets, which is the pass criterion of ``make synth``. Before repair the
-unit misses. The whole lane has not been synthesized with the quick step.
-With one read lane it missed by 168 ps before repair, because there the
-best-price write port arrives from the room flop
-of the matcher's event queue through ``go`` and the book mux, later than
-the port budget, and reaches the 64 slots over a net of 101 loads
-(``dv/known_issues.txt``). With the same measures below and the written
-price sum, one run of the unit met by 6 ps before repair and the lane
-missed by 128 ps in the price adder.
+The layout estimate meets, which is the pass criterion of ``make synth``.
+The port budgets of the unit leave ``tops_start`` later than it arrives in
+the lane, where these endpoints meet. The whole lane is given by ``make
+synth`` in the README, and its worst paths before repair run from the
+sweep's state through the book mux's best-write port into the best-level
+totals (``make synth-onelane`` in ``dv/known_issues.txt``).
 
 Most of the flops hold per-slot copies (source best prices, instrument
 numbers and bases of every link, best-level totals and last published
@@ -1056,10 +1050,14 @@ to any latency.
 * A best write is compared with the instrument of every slot and source
   twice, once on the book port and once on the fetched update, and the step
   state picks the result. No select lies between the port and the compares.
-* The best, total and source copy registers load on every hit, also with
-  their own value, so no value compare is in their enables. In each slot
-  side the late best hit is the last select of the total register, between
-  the total after a best write and the total without one.
+* The best and source copy registers load on every hit, also with their
+  own value, so no value compare is in their enables. In each slot side the
+  held total is compared with the written, the read and a zero total ahead
+  of the late hit flags, which then pick one compare result, and the total
+  register loads only on a level write, a level read or a cleared best.
+* The change flags of the port are the hits of the cycle before, masked by
+  the registered change of the slot, so the late change feeds one flop a
+  slot and no flag enable.
 * Whether a level write or read is at the new best is decided once for the
   unit, with one flag per side.
 * Each link holds its offset with the sign of its leg (``link_bias``, 13
@@ -1076,8 +1074,10 @@ to any latency.
 * The implied price of each link is formed in one carry-save stage and a
   prefix adder (``price_sum``), because inside the lane synthesis built the
   written sum of three operands as a ripple chain of full adders.
-* The tops step takes the lowest marked rank as a one-hot vector, which
-  reads its slot from a rank-to-slot table formed from the ranks. The
+* The tops step takes its two heads as one-hot ranks from prefix flags of
+  at least one and at least two marked ranks below, with no adder, and the
+  pool count as a thermometer to five (``hsm_implied_pick``). The heads
+  read their slots from a rank-to-slot table formed from the ranks. The
   quantity sums of two links use a prefix adder, because synthesis builds a
   written ``+`` there as a ripple chain, which missed the clock before
   repair.
