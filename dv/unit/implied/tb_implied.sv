@@ -72,6 +72,7 @@ module tb_implied
 
   task automatic tick();
     #1;
+    check_named();
     if (rst_n && !in_step && port.tops_emit === 1'b1) begin
       fail($sformatf("implied top event outside a step: %s",
                      pair_text(event_implied_pair(port.tops_evt))));
@@ -88,6 +89,22 @@ module tb_implied
   task automatic fail(string text);
     errors++;
     if (errors <= 40) $display("ERROR: %0t %s", $time, text);
+  endtask
+
+  // The unit lists the slots of a quick step from quick_instr two cycles
+  // before the arm, so the bench must not arm one on an instrument it has
+  // only just named
+  logic [LOCAL_INSTR_W-1:0] named_before[2];
+
+  task automatic check_named();
+    if (rst_n && port.quick_arm === 1'b1 &&
+        (port.quick_instr !== named_before[0] || port.quick_instr !== named_before[1])) begin
+      errors++;
+      $error("%0t quick arm on instrument %0d, named %0d and %0d the two cycles before", $time,
+             port.quick_instr, named_before[1], named_before[0]);
+    end
+    named_before[1] = named_before[0];
+    named_before[0] = port.quick_instr;
   endtask
 
   // ==========================================================================
@@ -1982,7 +1999,9 @@ module tb_implied
   // quick step as soon as tops_hold allows, so a step is armed in the last
   // slot read of the step before and waits behind it while go is low. The
   // writes go to hot_instr alone, or to any related instrument when it is
-  // negative, and quick_instr changes in the cycle of the arm.
+  // negative. As the command engine does, the bench names the instrument of
+  // the next message on quick_instr in the cycle after an arm, and arms it
+  // only once it has stood for two cycles.
   task automatic quick_burst(int messages, int go_percent, int hot_instr);
     implied_top_t burst_tops [$];
     int           step_tops  [$];
@@ -1993,16 +2012,33 @@ module tb_implied
     int           done_count = 0;
     int           in_this_step = 0;
     int           behind = 0;
+    int           switched = 0;
     int           cycles = 0;
     bit           armed_last = 1'b0;
     int           at = 0;
     int           index = 0;
+    int           next_instr;
+    int           last_instr = -1;
+    int           named_cycles = 0;
 
     related_list(list);
+    next_instr = hot_instr >= 0 ? hot_instr : list[$urandom_range(list.size() - 1)];
+    port.quick_instr = LOCAL_INSTR_W'(next_instr);
     in_step = 1'b1;
     while (sent < messages || done_count < sent) begin
       bit done_now;
       idle_book();
+
+      // Instrument of the next message
+      if (armed_last) begin
+        int instr = hot_instr >= 0 ? hot_instr : list[$urandom_range(list.size() - 1)];
+        if (instr != next_instr) begin
+          next_instr       = instr;
+          port.quick_instr = LOCAL_INSTR_W'(instr);
+          named_cycles     = 0;
+        end
+      end
+
       port.go = next_go(go_percent);
       book.best_instr = port.fetch_instr;
       #1;
@@ -2022,8 +2058,9 @@ module tb_implied
       end
 
       // Next message
-      if (sent < messages && !port.tops_hold && !armed_last && $urandom_range(9) != 0) begin
-        int  instr = hot_instr >= 0 ? hot_instr : list[$urandom_range(list.size() - 1)];
+      if (sent < messages && !port.tops_hold && !armed_last && named_cycles >= 2 &&
+          $urandom_range(9) != 0) begin
+        int  instr = next_instr;
         bit  side = 1'($urandom);
         int  level;
         bit  moved;
@@ -2057,7 +2094,6 @@ module tb_implied
         book.write_level         = LEVEL_W'(level);
         book.write_entry.visible = TOTAL_W'(level_total[instr][side][level]);
         port.quick_arm           = 1'b1;
-        port.quick_instr         = LOCAL_INSTR_W'(instr);
         last_write_at            = cycle_now;
         note_changes();
         expected_step();
@@ -2072,6 +2108,8 @@ module tb_implied
         foreach (expected_tops[t]) burst_tops.push_back(expected_tops[t]);
         step_tops.push_back(expected_tops.size());
         if (done_count < sent) behind++;
+        if (sent > 0 && instr != last_instr) switched++;
+        last_instr = instr;
         ops_count++;
         sent++;
         armed_last = 1'b1;
@@ -2086,6 +2124,7 @@ module tb_implied
 
       finish_cycle(1'b0, 0);
       cycles++;
+      named_cycles++;
       if (cycles > TOPS_WATCHDOG * 4) begin
         fail($sformatf("quick steps stopped: %0d of %0d sent, %0d done", sent, messages,
                        done_count));
@@ -2130,8 +2169,10 @@ module tb_implied
     idle_cycles(CAND_LATENCY + 2);
     if (port.dirty !== 1'b0) fail("dirty after the quick steps");
     if (quiet !== 1'b1) fail("not quiet after the quick steps");
-    $display("implied quick: %0d quick steps, %0d armed behind a running step", sent, behind);
+    $display("implied quick: %0d quick steps, %0d armed behind a running step, %0d %s", sent,
+             behind, switched, "on another instrument than the step before");
     if (behind == 0) fail("no quick step armed behind a running step");
+    if (hot_instr < 0 && switched == 0) fail("every quick step on one instrument");
   endtask
 
   // An outright of the ring, a leg of two spreads
@@ -2147,10 +2188,6 @@ module tb_implied
     int hot;
     wide_setup(1'b1);
     hot = mixed ? -1 : ring_outright();
-
-    // The engine names the instrument of its command before the arm
-    if (!mixed) port.quick_instr = LOCAL_INSTR_W'(hot);
-    idle_cycles(2);
     go_mode = 0;
     quick_burst(messages, 100, hot);
     quick_burst(messages, 50, hot);
