@@ -1141,8 +1141,8 @@ following table lists the tests.
                         the last slot read of the step before, with full,
                         random and stretched ``go``. ``implied_quick_hot``
                         writes one leg of two spreads, ``implied_quick_mixed``
-                        any related instrument, with ``quick_instr``
-                        changing in the cycle of the arm
+                        any related instrument, each named on
+                        ``quick_instr`` two cycles before its arm
    ==================== =====================================================
 
 Flow control
