@@ -2036,10 +2036,13 @@ Tops step). ``hsm_implied_tops`` holds two of them, ``g_pick[0]`` on the
 idle pool and ``g_pick[1]`` on the step pool. The pick has no state, so the
 harness ``dv/formal/implied_pick/hsm_implied_pick_formal.sv`` drives the
 pool and the table from free inputs under no assumption, and its immediate
-assertions compare each output with a reference that walks the pool from
-rank 0 upward. The table is not assumed to be a permutation. The following
-table gives the properties and the assertions of ``hsm_implied_pick_chk``,
-bound to both picks, that state them in simulation.
+assertions compare each output with the reference pick
+``hsm_implied_pick_ref`` (``rtl/lane/hsm_implied_pick_ref.sv``), which walks
+the pool from rank 0 upward. The table is not assumed to be a permutation.
+The checker ``hsm_implied_pick_chk`` is bound to both picks and holds the
+same reference, so the proof and the simulation compare with one model. The
+following table gives the properties and the assertions of the checker that
+state them in simulation.
 
 .. table:: Slot pick properties
 

@@ -5,6 +5,7 @@ rtl/lane/hsm_lane_bank_chk.sv
 rtl/lane/hsm_free_queue_chk.sv
 rtl/lane/hsm_order_store_chk.sv
 rtl/lane/hsm_implied_chk.sv
+rtl/lane/hsm_implied_pick_ref.sv
 rtl/lane/hsm_implied_pick_chk.sv
 rtl/lane/hsm_lane_bind.sv
 rtl/lane/hsm_order_store_bind.sv

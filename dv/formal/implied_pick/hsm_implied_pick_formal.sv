@@ -46,24 +46,17 @@ module hsm_implied_pick_formal #(
   logic [SLOT_INDEX_W-1:0] head_slot[2];
   logic [       SLOTS-1:0] head_rest;
 
-  always_comb begin
-    count        = '0;
-    head_slot[0] = '0;
-    head_slot[1] = '0;
-    head_rest    = pool;
-    for (int r = 0; r < SLOTS; r++) begin
-      if (pool[r]) begin
-        if (count == COUNT_W'(0)) begin
-          head_slot[0] = rank_slot[r];
-          head_rest[r] = 1'b0;
-        end else if (count == COUNT_W'(1)) begin
-          head_slot[1] = rank_slot[r];
-          head_rest[r] = 1'b0;
-        end
-        count = count + COUNT_W'(1);
-      end
-    end
-  end
+  hsm_implied_pick_ref #(
+      .SLOTS       (SLOTS),
+      .SLOT_INDEX_W(SLOT_INDEX_W),
+      .COUNT_W     (COUNT_W)
+  ) u_ref (
+      .pool     (pool),
+      .rank_slot(rank_slot),
+      .count    (count),
+      .slot     (head_slot),
+      .rest     (head_rest)
+  );
 
   // ==========================================================================
   // Properties

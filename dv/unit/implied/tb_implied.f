@@ -11,6 +11,7 @@ rtl/lane/hsm_implied_tops.sv
 rtl/lane/hsm_implied_sides.sv
 rtl/lane/hsm_implied.sv
 rtl/lane/hsm_implied_chk.sv
+rtl/lane/hsm_implied_pick_ref.sv
 rtl/lane/hsm_implied_pick_chk.sv
 rtl/lane/hsm_implied_bind.sv
 dv/unit/implied/tb_implied.sv
