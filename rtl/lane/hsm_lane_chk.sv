@@ -40,6 +40,10 @@ module hsm_lane_chk
     input logic best_lookup,
     input logic engine_best_write,
     input logic bit_write_owned,
+    input logic [2:0] owner_flags,
+    input logic level_write_owned,
+    input logic best_write_owned,
+    input logic trailing_write_alone,
     input logic order_check,
     input logic [4:0] order_checks_agree,
     input logic alloc_take,
@@ -153,6 +157,24 @@ module hsm_lane_chk
   a_bit_owner :
   assert property (@(posedge clk) disable iff (!rst_n) bit_write_owned)
   else $error("bitmap write by an engine that does not own the book");
+
+  // The book mux selects the level and best-price write fields by the owner
+  // flags and lets the trailing stage override them
+  a_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(owner_flags))
+  else $error("two engines own the book (%b)", owner_flags);
+
+  a_level_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) level_write_owned)
+  else $error("level write by an engine that does not own the book");
+
+  a_best_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) best_write_owned)
+  else $error("best-price write by an engine that does not own the book");
+
+  a_trailing_write :
+  assert property (@(posedge clk) disable iff (!rst_n) trailing_write_alone)
+  else $error("trailing-stage level or best-price write beside an engine write");
 
   // The order checks are compared in the capture cycle and held. A record
   // that was not read holds unknown bits, so the checks are compared with
