@@ -1394,6 +1394,9 @@ without a change to the cycle figures of the lane.
                                       picks stay off the bitmap row select
    Best-price lookup                  Only the trailing stage's write is
                                       forwarded, from its own flops
+   Level and best-price write fields  Picked by the owner flags, so the late
+                                      write requests of the engines gate only
+                                      the two write enables
    Level data to the record address   The book mux takes the head slot from the
                                       level data after every other mux
    Row read enables                   Read with every sweep record and for every

@@ -183,8 +183,10 @@ module hsm_lane_book_mux
   // Ladder requests
   // ==========================================================================
 
-  // Level and best-price write fields default to the matcher's own, as for
-  // the record writes. At most one engine requests each in a cycle.
+  // Level and best-price write fields follow the owner flags, which are
+  // flops, so the late write requests gate only the two enables. Only the
+  // owner requests these writes, and the trailing stage writes only in a
+  // cycle without an engine write, which the lane checker asserts.
   logic own_owns;
 
   assign own_owns = !(sweep_owns || cancel_owns || uncross_owns);
@@ -205,18 +207,18 @@ module hsm_lane_book_mux
 
     main_ladder.write = own_ladder.write || sweep_ladder.write || cancel_ladder.write ||
         uncross_ladder.write;
-    main_ladder.write_instr = sweep_ladder.write ? sweep_ladder.write_instr :
-        uncross_ladder.write ? uncross_ladder.write_instr :
-        cancel_ladder.write ? cancel_ladder.write_instr : own_ladder.write_instr;
-    main_ladder.write_side = sweep_ladder.write ? sweep_ladder.write_side :
-        uncross_ladder.write ? uncross_ladder.write_side :
-        cancel_ladder.write ? cancel_ladder.write_side : own_ladder.write_side;
-    main_ladder.write_level = sweep_ladder.write ? sweep_ladder.write_level :
-        uncross_ladder.write ? uncross_ladder.write_level :
-        cancel_ladder.write ? cancel_ladder.write_level : own_ladder.write_level;
-    main_ladder.write_entry = sweep_ladder.write ? sweep_ladder.write_entry :
-        uncross_ladder.write ? uncross_ladder.write_entry :
-        cancel_ladder.write ? cancel_ladder.write_entry : own_ladder.write_entry;
+    main_ladder.write_instr = sweep_owns ? sweep_ladder.write_instr :
+        cancel_owns ? cancel_ladder.write_instr :
+        uncross_owns ? uncross_ladder.write_instr : own_ladder.write_instr;
+    main_ladder.write_side = sweep_owns ? sweep_ladder.write_side :
+        cancel_owns ? cancel_ladder.write_side :
+        uncross_owns ? uncross_ladder.write_side : own_ladder.write_side;
+    main_ladder.write_level = sweep_owns ? sweep_ladder.write_level :
+        cancel_owns ? cancel_ladder.write_level :
+        uncross_owns ? uncross_ladder.write_level : own_ladder.write_level;
+    main_ladder.write_entry = sweep_owns ? sweep_ladder.write_entry :
+        cancel_owns ? cancel_ladder.write_entry :
+        uncross_owns ? uncross_ladder.write_entry : own_ladder.write_entry;
 
     main_ladder.quad_read = sweep_ladder.quad_read || uncross_ladder.quad_read;
     main_ladder.quad_mask = uncross_owns ? uncross_ladder.quad_mask : sweep_ladder.quad_mask;
@@ -260,18 +262,15 @@ module hsm_lane_book_mux
 
     main_ladder.best_write = own_ladder.best_write || sweep_ladder.best_write ||
         cancel_ladder.best_write || uncross_ladder.best_write;
-    main_ladder.best_write_instr = sweep_ladder.best_write ? sweep_ladder.best_write_instr :
-        uncross_ladder.best_write ? uncross_ladder.best_write_instr :
-        cancel_ladder.best_write ? cancel_ladder.best_write_instr :
-        own_ladder.best_write_instr;
-    main_ladder.best_write_side = sweep_ladder.best_write ? sweep_ladder.best_write_side :
-        uncross_ladder.best_write ? uncross_ladder.best_write_side :
-        cancel_ladder.best_write ? cancel_ladder.best_write_side :
-        own_ladder.best_write_side;
-    main_ladder.best_write_value = sweep_ladder.best_write ? sweep_ladder.best_write_value :
-        uncross_ladder.best_write ? uncross_ladder.best_write_value :
-        cancel_ladder.best_write ? cancel_ladder.best_write_value :
-        own_ladder.best_write_value;
+    main_ladder.best_write_instr = sweep_owns ? sweep_ladder.best_write_instr :
+        cancel_owns ? cancel_ladder.best_write_instr :
+        uncross_owns ? uncross_ladder.best_write_instr : own_ladder.best_write_instr;
+    main_ladder.best_write_side = sweep_owns ? sweep_ladder.best_write_side :
+        cancel_owns ? cancel_ladder.best_write_side :
+        uncross_owns ? uncross_ladder.best_write_side : own_ladder.best_write_side;
+    main_ladder.best_write_value = sweep_owns ? sweep_ladder.best_write_value :
+        cancel_owns ? cancel_ladder.best_write_value :
+        uncross_owns ? uncross_ladder.best_write_value : own_ladder.best_write_value;
 
     main_ladder.best_instr = cancel_owns ? cancel_ladder.best_instr :
         uncross_owns ? uncross_ladder.best_instr : own_ladder.best_instr;
