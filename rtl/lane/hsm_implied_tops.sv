@@ -341,13 +341,14 @@ module hsm_implied_tops
     end
   end
 
+  // The list loads in every cycle. An enable on a change of the list put a
+  // second compare behind the select over the slots.
   for (genvar k = 0; k < TARGETS; k++) begin : g_target
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         target_valid[k] <= 1'b0;
         target_slot[k]  <= '0;
-      end else if ((target_valid[k] != target_valid_n[k]) ||
-                   (target_slot[k] != target_slot_n[k])) begin
+      end else begin
         target_valid[k] <= target_valid_n[k];
         target_slot[k]  <= target_valid_n[k] ? target_slot_n[k] : '0;
       end
