@@ -294,8 +294,8 @@ module hsm_implied
   // Slots
   // ==========================================================================
 
-  logic [SLOTS-1:0] mark_next_any;
-  logic [SLOTS-1:0] own_next;
+  logic [SLOTS-1:0] slot_held;
+  logic [SLOTS-1:0] slot_fresh;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     logic own_phase;
@@ -310,8 +310,12 @@ module hsm_implied
     logic a_open_next[LINKS];
     logic b_open_next[LINKS];
     logic mark_set[LINKS];
+    logic mark_held[LINKS];
+    logic mark_fresh[LINKS];
     logic mark_next[LINKS];
     logic own_set[LINKS];
+    logic own_held;
+    logic own_fresh;
     logic own_mark_next;
 
     logic book_own;
@@ -511,8 +515,11 @@ module hsm_implied
       assign own_set[j] = link_valid[s][j] && !add_here && !link_drop[j] && link_active[s][j] &&
           own_change[s];
 
-      assign mark_next[j] = !(add_here || link_drop[j] || slot_init[s]) &&
-          ((link_mark[s][j] && !marks_clear) || mark_set[j]);
+      // Next mark without and with a clear
+      assign mark_held[j] = !(add_here || link_drop[j] || slot_init[s]) &&
+          (link_mark[s][j] || mark_set[j]);
+      assign mark_fresh[j] = !(add_here || link_drop[j] || slot_init[s]) && mark_set[j];
+      assign mark_next[j] = marks_clear ? mark_fresh[j] : mark_held[j];
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
@@ -523,8 +530,9 @@ module hsm_implied
       end
     end
 
-    assign own_mark_next = !(slot_init[s] || free_now) &&
-        ((own_touched[s] && !marks_clear) || own_set[0] || own_set[1]);
+    assign own_held = !(slot_init[s] || free_now) && (own_touched[s] || own_set[0] || own_set[1]);
+    assign own_fresh = !(slot_init[s] || free_now) && (own_set[0] || own_set[1]);
+    assign own_mark_next = marks_clear ? own_fresh : own_held;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -534,8 +542,8 @@ module hsm_implied
       end
     end
 
-    assign mark_next_any[s] = mark_next[0] || mark_next[1];
-    assign own_next[s] = own_mark_next;
+    assign slot_held[s] = mark_held[0] || mark_held[1] || own_held;
+    assign slot_fresh[s] = mark_fresh[0] || mark_fresh[1] || own_fresh;
     assign slot_free[s] = free_now;
     assign touched[s] = link_mark[s][0] || link_mark[s][1];
 
@@ -668,7 +676,9 @@ module hsm_implied
   // Dirty flag
   // ==========================================================================
 
-  assign dirty_next = (|mark_next_any) || (|own_next);
+  // Both reductions are made without marks_clear, which comes late from the
+  // compare of the tops step and only picks one of them.
+  assign dirty_next = marks_clear ? (|slot_fresh) : (|slot_held);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
