@@ -68,8 +68,11 @@ lists its units.
 
 The engines talk through the lane interfaces ``hsm_store_if``,
 ``hsm_ladder_if``, ``hsm_sweep_if``, ``hsm_cancel_if`` and
-``hsm_uncross_if``. At any time one engine owns the book ports, and the trailing stage writes only in a cycle
-in which the owner does not write, so requests never collide.
+``hsm_uncross_if``. At any time one engine owns the book ports,
+and only the owner requests level, best-price and bitmap writes. The
+trailing stage writes only in a cycle in which the owner does not write, so
+requests never collide. The book mux relies on both rules, and the lane
+checker asserts them.
 
 The book lives in two banked RAMs. The order store keeps one record per
 resting order, and the price ladder keeps one entry per price level with the
@@ -1060,6 +1063,11 @@ to any latency.
   slot and no flag enable.
 * Whether a level write or read is at the new best is decided once for the
   unit, with one flag per side.
+* The dirty flag reduces the next marks twice, as they stay with and
+  without a clear, and the late ``marks_clear`` of the tops step picks one
+  of the two results.
+* The slot list of a quick step loads in every cycle, with no enable formed
+  by comparing the new list with the held one.
 * Each link holds its offset with the sign of its leg (``link_bias``, 13
   bits), so that ``link_front`` selects only the second source ahead of the
   adder.
