@@ -1023,21 +1023,21 @@ The following table gives its figures for one instance.
    =========================== ==============================================
    Figure                      Value
    =========================== ==============================================
-   Cells                       307,031
+   Cells                       306,389
    Flops                       38,660
-   Slack before repair         −86 ps on 112 endpoints, from the
-                               ``tops_start`` port through the idle fetch
-                               select into ``fetch_level``
-   Slack of the layout         +18 ps, from ``cand_match`` to the
-   estimate                    ``cand_source`` port
+   Slack before repair         −92 ps on 319 endpoints, from the
+                               ``best_write_instr`` port of the book
+                               monitor into the best-level totals
+   Slack of the layout         +9 ps, from the ``look_instr`` port to the
+   estimate                    ``look_level`` port
    =========================== ==============================================
 
 The layout estimate meets, which is the pass criterion of ``make synth``.
-The port budgets of the unit leave ``tops_start`` later than it arrives in
-the lane, where these endpoints meet. The whole lane is given by ``make
-synth`` in the README, and its worst paths before repair run from the
-sweep's state through the book mux's best-write port into the best-level
-totals (``make synth-onelane`` in ``dv/known_issues.txt``).
+Alone, the unit takes ``best_write_instr`` at the arrival of its port
+budget. In the lane the book mux picks it by the owner flags, and the
+totals fail before repair only on the late write enable. The whole lane is given by ``make synth`` in the README, and the paths that
+still fail before repair in the whole engine are listed under ``make
+synth-onelane`` in ``dv/known_issues.txt``.
 
 Most of the flops hold per-slot copies (source best prices, instrument
 numbers and bases of every link, best-level totals and last published
