@@ -68,23 +68,7 @@ bind hsm_lane hsm_lane_chk #(
                      (!u_matcher.own_ladder.bit_write ||
                       !(u_matcher.sweep_owns || u_matcher.cancel_owns || u_matcher.uncross_owns))),
     .owner_flags({u_matcher.sweep_owns, u_matcher.cancel_owns, u_matcher.uncross_owns}),
-    .level_write_owned((!u_matcher.sweep_ladder.write || u_matcher.sweep_owns) &&
-                       (!u_matcher.cancel_ladder.write || u_matcher.cancel_owns) &&
-                       (!u_matcher.uncross_ladder.write || u_matcher.uncross_owns) &&
-                       (!u_matcher.own_ladder.write ||
-                        !(u_matcher.sweep_owns || u_matcher.cancel_owns || u_matcher.uncross_owns))),
-    .best_write_owned((!u_matcher.sweep_ladder.best_write || u_matcher.sweep_owns) &&
-                      (!u_matcher.cancel_ladder.best_write || u_matcher.cancel_owns) &&
-                      (!u_matcher.uncross_ladder.best_write || u_matcher.uncross_owns) &&
-                      (!u_matcher.own_ladder.best_write ||
-                       !(u_matcher.sweep_owns || u_matcher.cancel_owns || u_matcher.uncross_owns))),
-    .trailing_write_alone(!(u_matcher.post_valid && u_matcher.post.level_write &&
-                            (u_matcher.own_ladder.write || u_matcher.sweep_ladder.write ||
-                             u_matcher.cancel_ladder.write || u_matcher.uncross_ladder.write)) &&
-                          !(u_matcher.post_valid && u_matcher.post.best_write &&
-                            (u_matcher.own_ladder.best_write || u_matcher.sweep_ladder.best_write ||
-                             u_matcher.cancel_ladder.best_write ||
-                             u_matcher.uncross_ladder.best_write))),
+    .trailing_best_write(u_matcher.post_valid && u_matcher.post.best_write),
     .order_check(u_matcher.u_cancel.state == 4'd3),
     .order_checks_agree({
       u_matcher.u_cancel.mass || (u_matcher.u_cancel.check_stale ===

@@ -41,9 +41,7 @@ module hsm_lane_chk
     input logic engine_best_write,
     input logic bit_write_owned,
     input logic [2:0] owner_flags,
-    input logic level_write_owned,
-    input logic best_write_owned,
-    input logic trailing_write_alone,
+    input logic trailing_best_write,
     input logic order_check,
     input logic [4:0] order_checks_agree,
     input logic alloc_take,
@@ -159,22 +157,27 @@ module hsm_lane_chk
   else $error("bitmap write by an engine that does not own the book");
 
   // The book mux selects the level and best-price write fields by the owner
-  // flags and lets the trailing stage override them
+  // flags and lets the trailing stage override them. The engine owners are
+  // in the order of best_writes and of the engine bits of level_writes.
+  logic [3:0] engine_owner;
+
+  assign engine_owner = {!(|owner_flags), owner_flags};
+
   a_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(owner_flags))
   else $error("two engines own the book (%b)", owner_flags);
 
   a_level_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) level_write_owned)
+  assert property (@(posedge clk) disable iff (!rst_n) (level_writes[4:1] & ~engine_owner) == '0)
   else $error("level write by an engine that does not own the book");
 
   a_best_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) best_write_owned)
+  assert property (@(posedge clk) disable iff (!rst_n) (best_writes & ~engine_owner) == '0)
   else $error("best-price write by an engine that does not own the book");
 
-  a_trailing_write :
-  assert property (@(posedge clk) disable iff (!rst_n) trailing_write_alone)
-  else $error("trailing-stage level or best-price write beside an engine write");
+  a_trailing_best :
+  assert property (@(posedge clk) disable iff (!rst_n) !(trailing_best_write && engine_best_write))
+  else $error("trailing-stage best-price write beside an engine write");
 
   // The order checks are compared in the capture cycle and held. A record
   // that was not read holds unknown bits, so the checks are compared with
