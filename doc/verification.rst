@@ -1062,14 +1062,14 @@ same flags, and ``order_store_large`` passes under Verilator (seeds 1 to 3,
 built with the options of ``make coverage``) and in the simulator.
 
 The following table gives the figures of the coverage step of one
-``.ci/run`` on a fresh clone of commit ddd1103, with an empty home folder
-and the other steps beside it on the eight-core machine. The step took 58
-minutes, builds included. All 302 tests it ran passed, and
-``order_store_scan``, ``ingress_replay_full_rate`` and
-``implied_quick_mixed`` failed as listed. The random lane runs took up to
-367 s there and have a wall-clock limit of 900 s, and the longest runs of
-the implied unit bench took 337 s (``implied_full_random``) and 563 s
-(``implied_random_long``) and have a limit of 1,800 s. The tests of the top
+``.ci/run`` on a fresh clone of commit 8b0ae87, with an empty home folder
+and the other steps beside it on the eight-core machine. The step took 84
+minutes, builds included. All 303 tests it ran passed, and
+``order_store_scan`` and ``ingress_replay_full_rate`` failed as listed.
+The random lane runs took up to 518 s there and have a wall-clock limit of
+900 s, and the longest runs of the implied unit bench took 463 s
+(``implied_full_random``) and 634 s (``implied_random_long``) and have a
+limit of 1,800 s. The tests of the top
 ``tb_lane_full`` are left out, as the other full-size builds are, because
 ``lane_full_random`` (the full-size lane bench, compiled without
 optimization) ran past the 300 s limit of the runner in an earlier run.
@@ -1082,14 +1082,14 @@ optimization) ran past the 300 s limit of the runner in an earlier run.
    csr         273/273 (100%)      125/126 (99.2%)
    ingress     408/408 (100%)      185/186 (99.5%)
    journal     279/291 (95.9%)     141/148 (95.3%)
-   lane        4157/4166 (99.8%)   1770/1790 (98.9%)
+   lane        4159/4165 (99.9%)   1782/1795 (99.3%)
    lib         89/89 (100%)        69/70 (98.6%)
    merger      305/305 (100%)      168/168 (100%)
    mirror      348/374 (93.0%)     202/203 (99.5%)
    router      763/766 (99.6%)     355/357 (99.4%)
    sequencer   183/183 (100%)      91/92 (98.9%)
    top         22/22 (100%)        13/13 (100%)
-   Total       6827/6877 (99.3%)   3119/3153 (98.9%)
+   Total       6829/6876 (99.3%)   3131/3158 (99.1%)
    =========== =================== ===================
 
 The folders ``rtl/if`` and ``rtl/pkg`` hold no coverage points, because
@@ -1110,12 +1110,12 @@ table gives them from the same run.
    =================================== =================== ===================
    File                                Lines               Branches
    =================================== =================== ===================
-   ``hsm_implied.sv``                  181/181 (100%)      111/111 (100%)
+   ``hsm_implied.sv``                  184/184 (100%)      117/117 (100%)
    ``hsm_implied_config.sv``           100/100 (100%)      52/52 (100%)
    ``hsm_implied_look.sv``             27/27 (100%)        7/7 (100%)
    ``hsm_implied_pick.sv``             16/16 (100%)        none
    ``hsm_implied_sides.sv``            74/74 (100%)        41/41 (100%)
-   ``hsm_implied_tops.sv``             279/279 (100%)      162/163 (99.4%)
+   ``hsm_implied_tops.sv``             278/278 (100%)      161/162 (99.4%)
    ``hsm_sweep.sv``                    357/357 (100%)      126/126 (100%)
    ``hsm_sweep_fok_check.sv``          97/97 (100%)        40/40 (100%)
    ``hsm_sweep_hand_off.sv``           85/85 (100%)        6/6 (100%)
@@ -2280,8 +2280,8 @@ unknown and the sweep never ends, which is how the test fails in the
 simulator. From a random start state the test sees the extra level events
 instead.
 
-The mutant step of one ``.ci/run`` on a fresh clone of this tree ran all
-45 rows. Of these, 41 were killed, 3 proved equivalent and 1 was waived.
+``make mutants JOBS=4`` on a fresh clone of commit 943d8f3 ran all 45
+rows. Of these, 41 were killed, 3 proved equivalent and 1 was waived.
 The text of m048 stands on two lines of ``hsm_implied.sv``, so its row
 names the line of the spread member, where it was drawn.
 
@@ -2431,11 +2431,14 @@ included, with these wall times: lint 175 s, elab 15 s, formal 254 s,
 coverage 788 s, test 614 s and mutants 966 s (5,049 s of processor time
 for ``make ci``). The longest proofs were ``merger`` (254 s) and
 ``seq_bound`` (132 s). Two long tests and one gate-level run of
-another folder ran beside its first eleven minutes. On commit ddd1103 the
-same run passed every step in 58 minutes (lint 177 s, elab 15 s, formal
-248 s, coverage 3,490 s, test 2,099 s, mutants 2,561 s, and 19,458 s of
-processor time for ``make ci``), which misses the aim, because coverage,
-the tests and the mutants share the eight cores.
+another folder ran beside its first eleven minutes. On commit 8b0ae87 the
+same run took 84 minutes (lint 329 s, elab 30 s, formal 349 s, coverage
+5,010 s, test 3,264 s, mutants 3,274 s, and 25,675 s of processor time for
+``make ci``), which misses the aim, because coverage, the tests and the
+mutants share the eight cores. Every step passed but the mutants, where
+the text of m048 had moved and stood on two lines. With its row mended,
+``make mutants JOBS=4`` on a fresh clone of 943d8f3 ran all 45 rows in
+363 s.
 
 The best run before it, B, took 18 minutes 59 s, which meets the aim. In both runs
 the mutant step ended last, because the equivalence proof of m033 starts
