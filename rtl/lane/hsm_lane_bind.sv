@@ -62,11 +62,12 @@ bind hsm_lane hsm_lane_chk #(
     }),
     .engine_best_write(u_matcher.own_ladder.best_write || u_matcher.sweep_ladder.best_write ||
                        u_matcher.cancel_ladder.best_write || u_matcher.uncross_ladder.best_write),
-    .bit_write_owned((!u_matcher.sweep_ladder.bit_write || u_matcher.sweep_owns) &&
-                     (!u_matcher.cancel_ladder.bit_write || u_matcher.cancel_owns) &&
-                     (!u_matcher.uncross_ladder.bit_write || u_matcher.uncross_owns) &&
-                     (!u_matcher.own_ladder.bit_write ||
-                      !(u_matcher.sweep_owns || u_matcher.cancel_owns || u_matcher.uncross_owns))),
+    .bit_writes({
+      u_matcher.own_ladder.bit_write,
+      u_matcher.sweep_ladder.bit_write,
+      u_matcher.cancel_ladder.bit_write,
+      u_matcher.uncross_ladder.bit_write
+    }),
     .owner_flags({u_matcher.sweep_owns, u_matcher.cancel_owns, u_matcher.uncross_owns}),
     .trailing_best_write(u_matcher.post_valid && u_matcher.post.best_write),
     .order_check(u_matcher.u_cancel.state == 4'd3),

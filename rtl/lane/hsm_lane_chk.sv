@@ -39,7 +39,7 @@ module hsm_lane_chk
     input logic row_write_own_level,
     input logic best_lookup,
     input logic engine_best_write,
-    input logic bit_write_owned,
+    input logic [3:0] bit_writes,
     input logic [2:0] owner_flags,
     input logic trailing_best_write,
     input logic order_check,
@@ -152,16 +152,17 @@ module hsm_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n) best_lookup |-> !engine_best_write)
   else $error("engine best-price write beside a lookup");
 
-  a_bit_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) bit_write_owned)
-  else $error("bitmap write by an engine that does not own the book");
-
-  // The book mux selects the level and best-price write fields by the owner
-  // flags and lets the trailing stage override them. The engine owners are
-  // in the order of best_writes and of the engine bits of level_writes.
+  // The book mux selects the bitmap, level and best-price write fields by
+  // the owner flags and lets the trailing stage override the last two. The
+  // engine owners are in the order of bit_writes, best_writes and the
+  // engine bits of level_writes.
   logic [3:0] engine_owner;
 
   assign engine_owner = {!(|owner_flags), owner_flags};
+
+  a_bit_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) (bit_writes & ~engine_owner) == '0)
+  else $error("bitmap write by an engine that does not own the book");
 
   a_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(owner_flags))
